@@ -1,0 +1,99 @@
+Kigoma-DBF datapath
+===================
+
+This page describes how the slice is built inside: the units, the schedule
+that shares them, and the contracts between units. What is seen at the ports
+is in :doc:`interface`, which takes precedence.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Job
+   * - ``kdb_regs``
+     - APB4 register file, descriptor staging and push, flags, counters,
+       interrupt, table access
+   * - ``kdb_line_seq``
+     - Descriptor queue, commit at the trigger, line table, period schedule,
+       sample ring address, setup start, errors of the line timeline
+   * - ``kdb_ctx_setup``
+     - Element table, per-line context constants with an integer square root
+   * - ``kdb_delay_gen``, ``kdb_delay_engine``
+     - 32 lanes of delay tracking, shared reciprocal, clamp, aperture,
+       window index and facing test
+   * - ``kdb_sample_buf``
+     - 1,024-sample ring per channel in two banks of 4-sample words, write
+       staging, tap selection, zero substitution
+   * - ``kdb_interp_apod``
+     - 4-tap 16-phase filter, window lookup, main and dual-apodization terms
+   * - ``kdb_beam_sum``
+     - Three adder trees, beam accumulation, alignment delay, cascade
+   * - ``kdb_coherence``
+     - Window sums, reciprocal square root, weight
+   * - ``kdb_baseband`` with ``kdb_nco_mixer``, ``kdb_cic``, ``kdb_fir``,
+       ``kdb_out_fifo``
+     - Gain, mixer, CIC, FIR, output FIFO and stream
+   * - ``kdb_ram_sp``, ``kdb_rst_sync``
+     - RAM and reset synchronizer wrappers
+
+Schedule
+--------
+
+Work is organized as contexts, one per channel and beam. A lane holds eight
+contexts and visits each once per period, one per cycle. There are
+``channels · beams / 8`` lanes (32 in the product, 4 in the layout slice).
+Slot s of lane e is channel ``e·(8/beams) + s / beams`` and beam
+``s mod beams``, where beams is the configured count. In the product, lane e
+owns channels 2e (slots 0 to 3) and 2e + 1 (slots 4 to 7). Contexts of beams
+at or above a line's ``beams`` are disabled by setup.
+
+Contracts between units
+-----------------------
+
+Period command
+  ``kdb_line_seq`` asserts ``period_o.start`` for one cycle per accepted
+  sample period, one cycle after the accepted ``sample_en``, in the same
+  cycle as ``sample_we_o``. Every other field is valid in that cycle only.
+  ``tag.valid`` says that an output sample is computed in this period. A
+  dropped line's turn has ``tag.valid`` and ``tag.drop``. ``next_n`` is the
+  output index of the next period when ``next_valid`` (for the reciprocal,
+  which may start a period early). ``line_tab_o[entry]`` holds the line
+  parameters for as long as the entry is in use.
+
+Lane slots
+  ``kdb_delay_gen`` emits ``slot_o`` for eight consecutive cycles per period
+  (slot 0 to 7) at a fixed latency after ``start``, whether or not the
+  period has an output. ``req_o[e].valid`` is set in slot s when the period
+  has an output and the line is not dropped. ``kdb_sample_buf`` and
+  ``kdb_interp_apod`` each pass the slot sideband on with a fixed latency of
+  their own, aligned with their lane outputs.
+
+Sums
+  ``kdb_beam_sum`` asserts ``sum_o.valid`` for one cycle per period, whether
+  or not the period has an output, with the period's tag. ``kdb_coherence``
+  does the same on ``wsum_o``, one period tick in, one out. The back end runs
+  on these ticks, so it flushes a line's tail in the periods that follow.
+
+Context constants
+  ``kdb_ctx_setup`` writes one context per cycle at most through
+  ``ctx_wr_o`` into the set named by ``set_sel``. A setup request is a
+  one-cycle ``valid`` pulse. A new request while setup runs abandons the
+  running one. ``setup_rsp_o.done`` pulses once when the last context of a
+  setup is written, with the cycle count from the request.
+
+Table access
+  ``kdb_regs`` sends ``tab_req`` to the unit that holds the table (element
+  table in ``kdb_ctx_setup``, window and coefficients in
+  ``kdb_interp_apod``, FIR banks in ``kdb_baseband``). Reads return
+  ``tab_rsp.rdata`` in the next cycle. Index is the word offset within the
+  table: ``4·element + word`` for ``TAB_ELEM``, ``128·bank + entry`` for
+  ``TAB_WIN``, ``4·phase + tap`` for ``TAB_COEF`` and ``32·bank + k`` for
+  ``TAB_FIR``. The register file checks table use before it writes.
+
+Events
+  Each unit drives the bits of ``kdb_evt_t`` that it owns with one-cycle
+  pulses. The top level ORs them into the register file.

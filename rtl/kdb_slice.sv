@@ -1,0 +1,287 @@
+// Kigoma-DBF receive beamformer slice
+
+module kdb_slice
+  import kdb_pkg::*;
+#(
+    parameter kdb_cfg_t CFG = KDB_CFG_PRODUCT
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic [1:0]                            position,
+    input  logic                                  terminal,
+    input  logic                                  sample_en,
+    input  logic [CFG.channels-1:0][SAMPLE_W-1:0] sample_data,
+    input  logic                                  trigger,
+    input  logic                                  cascade_in_valid,
+    input  logic [CASCADE_W-1:0]                  cascade_in_data,
+    input  logic [LINE_ID_W-1:0]                  cascade_in_tag,
+    input  logic                                  cascade_in_first,
+    input  logic                                  cascade_in_mark,
+    output logic                                  cascade_out_valid,
+    output logic [CASCADE_W-1:0]                  cascade_out_data,
+    output logic [LINE_ID_W-1:0]                  cascade_out_tag,
+    output logic                                  cascade_out_first,
+    output logic                                  cascade_out_mark,
+    input  logic                                  s_apb_psel,
+    input  logic                                  s_apb_penable,
+    input  logic                                  s_apb_pwrite,
+    input  logic [APB_AW-1:0]                     s_apb_paddr,
+    input  logic [APB_DW-1:0]                     s_apb_pwdata,
+    input  logic [APB_DW/8-1:0]                   s_apb_pstrb,
+    input  logic [2:0]                            s_apb_pprot,
+    output logic [APB_DW-1:0]                     s_apb_prdata,
+    output logic                                  s_apb_pready,
+    output logic                                  s_apb_pslverr,
+    output logic                                  m_axis_tvalid,
+    input  logic                                  m_axis_tready,
+    output logic [2*IQ_W-1:0]                     m_axis_tdata,
+    output logic [BEAM_W-1:0]                     m_axis_tid,
+    output logic [1:0]                            m_axis_tuser,
+    output logic                                  m_axis_tlast,
+    output logic                                  irq
+);
+
+  localparam int LANES = CFG.channels * CFG.beams / SLOTS;
+
+  // Reset release
+  logic rst_sync_n;
+
+  kdb_rst_sync u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // Capture samples at their enable
+  logic [CFG.channels-1:0][SAMPLE_W-1:0] sample_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      sample_q <= '0;
+    end else if (sample_en) begin
+      sample_q <= sample_data;
+    end
+  end
+
+  // Control plane
+  kdb_desc_t                            desc;
+  logic                                 desc_push;
+  logic                                 queue_flush;
+  logic      [1:0]                      queue_count;
+  kdb_use_t                             table_use;
+  logic      [RING_AW-1:0]              holdoff;
+  kdb_tab_req_t                         tab_req;
+  kdb_tab_rsp_t                         elem_rsp;
+  kdb_tab_rsp_t                         interp_rsp;
+  kdb_tab_rsp_t                         fir_rsp;
+  kdb_setup_req_t                       setup_req;
+  kdb_setup_rsp_t                       setup_rsp;
+  kdb_ctx_wr_t                          ctx_wr;
+  kdb_period_t                          period;
+  kdb_line_t [CFG.line_entries-1:0]     line_tab;
+  logic                                 sample_we;
+  logic      [RING_AW-1:0]              sample_addr;
+  kdb_evt_t                             seq_evt;
+  kdb_evt_t                             delay_evt;
+  kdb_evt_t                             interp_evt;
+  kdb_evt_t                             sum_evt;
+  kdb_evt_t                             coh_evt;
+  kdb_evt_t                             bb_evt;
+  kdb_evt_t                             evt;
+
+  kdb_regs #(
+      .CFG(CFG)
+  ) u_regs (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .position   (position),
+      .terminal   (terminal),
+      .psel       (s_apb_psel),
+      .penable    (s_apb_penable),
+      .pwrite     (s_apb_pwrite),
+      .paddr      (s_apb_paddr),
+      .pwdata     (s_apb_pwdata),
+      .pstrb      (s_apb_pstrb),
+      .pprot      (s_apb_pprot),
+      .prdata     (s_apb_prdata),
+      .pready     (s_apb_pready),
+      .pslverr    (s_apb_pslverr),
+      .desc_o     (desc),
+      .push_o     (desc_push),
+      .flush_o    (queue_flush),
+      .queue_count_i(queue_count),
+      .table_use_i(table_use),
+      .holdoff_o  (holdoff),
+      .tab_req_o  (tab_req),
+      .elem_rsp_i (elem_rsp),
+      .interp_rsp_i(interp_rsp),
+      .fir_rsp_i  (fir_rsp),
+      .setup_rsp_i(setup_rsp),
+      .evt_i      (evt),
+      .irq_o      (irq)
+  );
+
+  kdb_line_seq #(
+      .CFG(CFG)
+  ) u_line_seq (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .sample_en_i  (sample_en),
+      .trigger_i    (trigger),
+      .holdoff_i    (holdoff),
+      .push_i       (desc_push),
+      .desc_i       (desc),
+      .flush_i      (queue_flush),
+      .queue_count_o(queue_count),
+      .table_use_o  (table_use),
+      .setup_req_o  (setup_req),
+      .setup_rsp_i  (setup_rsp),
+      .sample_we_o  (sample_we),
+      .sample_addr_o(sample_addr),
+      .period_o     (period),
+      .line_tab_o   (line_tab),
+      .evt_o        (seq_evt)
+  );
+
+  kdb_ctx_setup #(
+      .CFG(CFG)
+  ) u_ctx_setup (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .position   (position),
+      .setup_req_i(setup_req),
+      .setup_rsp_o(setup_rsp),
+      .tab_req_i  (tab_req),
+      .tab_rsp_o  (elem_rsp),
+      .ctx_wr_o   (ctx_wr)
+  );
+
+  // Datapath
+  kdb_slot_t    delay_slot;
+  kdb_tap_req_t tap_req     [LANES];
+  kdb_slot_t    buf_slot;
+  kdb_tap_rsp_t tap_rsp     [LANES];
+  kdb_slot_t    interp_slot;
+  kdb_term_t    term        [LANES];
+  kdb_sum_t     beam_sums;
+  kdb_wsum_t    weighted;
+  kdb_cascade_t cascade_in;
+  kdb_cascade_t cascade_out;
+
+  kdb_delay_gen #(
+      .CFG  (CFG),
+      .req_t(kdb_tap_req_t)
+  ) u_delay_gen (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .holdoff_i (holdoff),
+      .period_i  (period),
+      .line_tab_i(line_tab),
+      .ctx_wr_i  (ctx_wr),
+      .slot_o    (delay_slot),
+      .req_o     (tap_req),
+      .evt_o     (delay_evt)
+  );
+
+  kdb_sample_buf #(
+      .CFG  (CFG),
+      .req_t(kdb_tap_req_t),
+      .rsp_t(kdb_tap_rsp_t)
+  ) u_sample_buf (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .sample_we_i  (sample_we),
+      .sample_addr_i(sample_addr),
+      .sample_data_i(sample_q),
+      .slot_i       (delay_slot),
+      .req_i        (tap_req),
+      .slot_o       (buf_slot),
+      .rsp_o        (tap_rsp)
+  );
+
+  kdb_interp_apod #(
+      .CFG  (CFG),
+      .req_t(kdb_tap_rsp_t),
+      .rsp_t(kdb_term_t)
+  ) u_interp_apod (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .line_tab_i(line_tab),
+      .tab_req_i (tab_req),
+      .tab_rsp_o (interp_rsp),
+      .slot_i    (buf_slot),
+      .req_i     (tap_rsp),
+      .slot_o    (interp_slot),
+      .rsp_o     (term),
+      .evt_o     (interp_evt)
+  );
+
+  assign cascade_in = '{
+          valid: cascade_in_valid,
+          tag: cascade_in_tag,
+          first: cascade_in_first,
+          mark: cascade_in_mark,
+          data: cascade_in_data
+      };
+
+  kdb_beam_sum #(
+      .CFG  (CFG),
+      .req_t(kdb_term_t),
+      .rsp_t(kdb_sum_t)
+  ) u_beam_sum (
+      .clk      (clk),
+      .rst_n    (rst_sync_n),
+      .position (position),
+      .slot_i   (interp_slot),
+      .req_i    (term),
+      .cascade_i(cascade_in),
+      .cascade_o(cascade_out),
+      .sum_o    (beam_sums),
+      .evt_o    (sum_evt)
+  );
+
+  assign cascade_out_valid = cascade_out.valid;
+  assign cascade_out_data  = cascade_out.data;
+  assign cascade_out_tag   = cascade_out.tag;
+  assign cascade_out_first = cascade_out.first;
+  assign cascade_out_mark  = cascade_out.mark;
+
+  // Terminal back end
+  kdb_coherence #(
+      .CFG  (CFG),
+      .req_t(kdb_sum_t),
+      .rsp_t(kdb_wsum_t)
+  ) u_coherence (
+      .clk       (clk),
+      .rst_n     (rst_sync_n),
+      .enable_i  (terminal),
+      .line_tab_i(line_tab),
+      .sum_i     (beam_sums),
+      .wsum_o    (weighted),
+      .evt_o     (coh_evt)
+  );
+
+  kdb_baseband #(
+      .CFG  (CFG),
+      .req_t(kdb_wsum_t)
+  ) u_baseband (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .enable_i     (terminal),
+      .line_tab_i   (line_tab),
+      .tab_req_i    (tab_req),
+      .tab_rsp_o    (fir_rsp),
+      .wsum_i       (weighted),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tid   (m_axis_tid),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast),
+      .evt_o        (bb_evt)
+  );
+
+  // Merge unit events
+  assign evt = seq_evt | delay_evt | interp_evt | sum_evt | coh_evt | bb_evt;
+
+endmodule
