@@ -59,10 +59,14 @@ Period command
   sample period, one cycle after the accepted ``sample_en``, in the same
   cycle as ``sample_we_o``. Every other field is valid in that cycle only.
   ``tag.valid`` says that an output sample is computed in this period. A
-  dropped line's turn has ``tag.valid`` and ``tag.drop``. ``next_n`` is the
-  output index of the next period when ``next_valid`` (for the reciprocal,
-  which may start a period early). ``line_tab_o[entry]`` holds the line
-  parameters for as long as the entry is in use.
+  dropped line's turn has ``tag.valid``, ``tag.first``, ``tag.last`` and
+  ``tag.drop`` with n = 0. ``next_n`` is the output index of the next period
+  when ``next_valid`` (for the reciprocal, which may start a period early).
+  ``next_valid`` can announce a first output that then becomes a dropped
+  turn because its setup is late. In a trigger's cycle, ``tag.mark``,
+  ``own_end`` and ``own_open`` already include that trigger's close.
+  ``line_tab_o[entry]`` holds the line parameters for as long as the entry
+  is in use.
 
 Lane slots
   ``kdb_delay_gen`` emits ``slot_o`` for eight consecutive cycles per period

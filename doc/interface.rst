@@ -173,7 +173,8 @@ consecutive periods, there is no dead time between them. A truncated line
 ends its output exactly where the next line's output begins.
 
 A dropped line produces no output samples. In the period of its line sample
-L it produces one termination beat per active beam (see `Output stream`_).
+L it produces one termination beat per active beam (see `Output stream`_),
+unless it acquired no sample at all (see `Requests that meet`_).
 
 The line table
 ~~~~~~~~~~~~~~
@@ -238,7 +239,8 @@ Errors
    * - A line starts at the output while terminations are owed
      - Line dropped whole at the output, ``LINES_DROPPED`` counts it
      - ``line_drop``
-   * - Bad push, full queue, table in use, unmapped address, partial write
+   * - Bad push, full queue, table in use, unmapped address, partial write,
+       ``HOLDOFF`` out of range
      - ``pslverr``, nothing changes
      - none
 
@@ -264,8 +266,10 @@ Requests that meet
      - That sample is line sample 0 of the new line and is not owned by the
        line that the trigger closes.
    * - Two triggers with no accepted enable between them
-     - The second aborts the line of the first, which has acquired nothing
-       and is dropped whole.
+     - The second aborts the line of the first, which has acquired nothing.
+       That line is removed at once. It sets ``abort`` and counts in
+       ``LINES_ABORTED``, but it has no turn and writes no beat, because
+       its turn would fall in the period of the new line's output 0.
    * - Table write and a push or commit of a line using that table
      - A write completes only if no queued or in-flight line uses the table
        in that cycle. A push in the same cycle as a table write that it would
@@ -292,8 +296,10 @@ APB4
 The register file is an APB4 completer on ``clk`` with a 12-bit byte address.
 Every access takes exactly one wait state: ``pready`` is low in the first
 cycle of the access phase and high in the second, together with ``prdata``
-and ``pslverr``. A write with ``pstrb`` other than 4'b1111 fails. ``pprot``
-is ignored. An access to an unmapped address fails. A write to a read-only
+and ``pslverr``. A write takes effect in the cycle ``pready`` is high. A
+write with ``pstrb`` other than 4'b1111 fails. ``pprot`` is ignored. An
+access to an unmapped address fails, and an address whose bits 1:0 are not
+zero is unmapped. A write to ``HOLDOFF`` outside 256 to 1,014 fails. A write to a read-only
 register fails. A read of a write-only register returns 0. A failed access
 changes nothing.
 
