@@ -327,14 +327,19 @@ of element j for beam b is
   τ_jb(n) = t_b/16 + n/2 + d_jb(n),  d_jb(n) = |F_b(n) − e_j|.
 
 Formats are two's complement. Qm.f means m integer bits including the sign
-for signed values, and f fraction bits. ``rnd(v, f)`` is round half up to f
-fraction bits, ``floor(v + 2^(f−1) / 2^f)`` in integer terms, and shifts of
-signed values are arithmetic.
+for signed values, and f fraction bits. Two rounding notations are used.
+In the table of context constants, ``rnd16(v)`` is the exact value v rounded
+half up to 16 fraction bits, so for a product of two operands with f1 and f2
+fraction bits it is a right shift of the integer product by f1 + f2 − 16
+(33 for dx and dz, 30 for a, l and α, 16 for c, 44 for β). Everywhere else,
+``rnd(v, f)`` is the integer v shifted right by f with round half up,
+``floor((v + 2^(f−1)) / 2^f)``, and v itself for f = 0. Shifts of signed
+values are arithmetic. ``satN`` saturates to an N-bit signed value.
 
 Context constants
 ~~~~~~~~~~~~~~~~~
 
-For every element j (global element index g = 64·position + j) and beam b,
+For every element j (global element index g = channels·position + j, which is 64·position + j in the product) and beam b,
 setup computes, with the element table entry (x_j, z_j, nx_j, nz_j) and the
 beam fields:
 
@@ -346,24 +351,24 @@ beam fields:
      - Definition
      - Format
    * - dx, dz
-     - ``rnd((O_b − e_j)·s, 16)`` per component, from the exact difference in
+     - ``rnd16((O_b − e_j)·s)`` per component, from the exact difference in
        Q8.23 mm and s in Q6.26
      - signed, 16 fraction bits
    * - a
-     - ``rnd(dx·sin θ_b + dz·cos θ_b, 16)`` with sin and cos in Q1.30
+     - ``rnd16(dx·sin θ_b + dz·cos θ_b)`` with sin and cos in Q1.30
      - signed, 16 fraction bits
    * - c
-     - ``rnd(dx² + dz², 16)``
+     - ``rnd16(dx² + dz²)``
      - unsigned, 16 fraction bits
    * - l
-     - ``rnd(dz·sin θ_b − dx·cos θ_b, 16)``, the lateral offset of the
+     - ``rnd16(dz·sin θ_b − dx·cos θ_b)``, the lateral offset of the
        element from the beam axis
      - signed, 16 fraction bits
    * - α
-     - ``rnd(dx·nx_j + dz·nz_j, 16)``
+     - ``rnd16(dx·nx_j + dz·nz_j)``
      - signed, 16 fraction bits
    * - β
-     - ``rnd(sin θ_b·nx_j + cos θ_b·nz_j, 16)``
+     - ``rnd16(sin θ_b·nx_j + cos θ_b·nz_j)``
      - signed, 16 fraction bits
    * - D0, E0
      - see `Delay tracking`_
@@ -498,7 +503,8 @@ by 2p cycles so that every slice adds the same output sample. The head slice
 ignores its input. A slice compares the upstream valid, tag and first flag
 with its own in the first beat of each period in which either is valid. If
 they disagree, it treats the upstream as zero for the whole period, marks the
-period and sets ``cascade``. Each slice ORs its own line mark into the mark
+period and sets ``cascade``. A slice with no output of its own in that
+period sends nothing downstream (valid low). Each slice ORs its own line mark into the mark
 bit. The terminal slice also drives its cascade output.
 
 Coherence weighting
@@ -575,7 +581,13 @@ dropped whole, writes no beat and is counted in ``LINES_DROPPED``
 beat per active beam. Non-terminal slices keep ``m_axis_tvalid`` low.
 
 ``LINES_OUT`` counts lines whose every beam ended with a ``tlast`` beat
-written to the FIFO, and ``LINES_MARKED`` those among them with the mark.
+written to the FIFO, termination beats included, and ``LINES_MARKED`` those
+among them with the mark. A line that reaches the output is counted either
+in ``LINES_OUT`` or in ``LINES_DROPPED``. ``LINES_DONE`` counts lines whose
+last output period was issued, so a dropped line, which has no output
+period, is not counted there. A spacing error marks every line that still
+has an output period to come. A cascade disagreement marks the period, and
+so the line at the output. Inactive contexts never set ``saturate``.
 
 Latency
 -------
