@@ -540,10 +540,11 @@ Per line and beam the baseband starts from zero state at output 0.
    sum (a plain right shift for gain_shift 0).
 2. NCO: the phase of output n is θ_n = nco_phase_b + n·nco_inc modulo 2^32.
    It is an angle, not an accumulator, so its wrap is intended. The table
-   index is k = θ_n[31:20]. The quarter-wave table holds
-   T[j] = round(32767·sin(2π(j + 0.5)/4096)) for j = 0 to 1023. With
-   q = k[11:10] and j = k[9:0], sin(k) is T[j], T[1023 − j], −T[j] and
-   −T[1023 − j] for q = 0 to 3, and cos(k) = sin((k + 1024) mod 4096).
+   index is the phase rounded to 12 bits, k = ((θ_n + 2^19) mod 2^32) >> 20.
+   The quarter-wave table holds T[j] = round(32767·sin(2πj/4096)) for
+   j = 0 to 1,024 (1,025 entries, halves away from zero). With
+   q = k[11:10] and j = k[9:0], sin(k) is T[j], T[1024 − j], −T[j] and
+   −T[1024 − j] for q = 0 to 3, and cos(k) = sin((k + 1024) mod 4096).
 3. Mixer: I = sat18(rnd(x·cos(k), 15)), Q = sat18(rnd(−x·sin(k), 15)).
 4. CIC, three stages, decimation R: for each input, y1 += I, then y2 += y1,
    then y3 += y2 (each stage adds the updated value of the stage before).

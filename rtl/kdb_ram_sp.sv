@@ -60,9 +60,12 @@ module kdb_ram_sp #(
 `endif
 
 `ifndef SYNTHESIS
-  a_addr_range :
-  assert property (@(posedge clk) ce |-> addr < AW'(WORDS))
-  else $error("RAM address out of range");
+  // Non-power-of-two depths leave addresses above the last word unmapped
+  if (WORDS != (1 << AW)) begin : g_addr_check
+    a_addr_range :
+    assert property (@(posedge clk) ce |-> addr < AW'(WORDS))
+    else $error("RAM address out of range");
+  end
 `endif
 
 endmodule

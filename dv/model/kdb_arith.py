@@ -11,7 +11,7 @@ from math import isqrt
 import numpy as np
 
 # Quarter-wave sine table and CIC integrator widths of the specification
-SINE_ENTRIES = 1024
+SINE_ENTRIES = 1025
 SINE_AMPLITUDE = 32767
 CIC_WIDTHS = (32, 46, 58)
 
@@ -180,9 +180,9 @@ def lagrange_table(phases=16, frac_bits=14):
 
 
 def sine_table():
-    """T[j] = round(32767 sin(2 pi (j + 0.5) / 4096)) for j in 0..1023."""
-    values = SINE_AMPLITUDE * np.sin(2.0 * np.pi * (np.arange(SINE_ENTRIES) + 0.5) / 4096.0)
-    return np.floor(values + 0.5).astype(np.int64)
+    """T[j] = round(32767 sin(2 pi j / 4096)) for j in 0..1024, halves away from zero."""
+    values = SINE_AMPLITUDE * np.sin(2.0 * np.pi * np.arange(SINE_ENTRIES) / 4096.0)
+    return (np.sign(values) * np.floor(np.abs(values) + 0.5)).astype(np.int64)
 
 
 SINE_TABLE = sine_table()
@@ -194,10 +194,10 @@ def nco_sin(index):
     if quadrant == 0:
         return int(SINE_TABLE[entry])
     if quadrant == 1:
-        return int(SINE_TABLE[1023 - entry])
+        return int(SINE_TABLE[1024 - entry])
     if quadrant == 2:
         return -int(SINE_TABLE[entry])
-    return -int(SINE_TABLE[1023 - entry])
+    return -int(SINE_TABLE[1024 - entry])
 
 
 def nco_cos(index):
@@ -205,7 +205,8 @@ def nco_cos(index):
 
 
 def nco_index(phase, increment, n):
-    return ((phase + n * increment) & 0xFFFFFFFF) >> 20
+    """Phase of output n rounded to the 12-bit table index."""
+    return ((phase + n * increment + (1 << 19)) & 0xFFFFFFFF) >> 20
 
 
 # Coherence

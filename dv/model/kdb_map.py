@@ -1,30 +1,33 @@
-"""Kigoma-DBF register map, read from the register map source.
+"""Kigoma-DBF register map, from the generated Python register map.
 
 ``REGMAP`` holds every register by name (``Register``) and every table
 (``Table``). Array registers (``count`` > 1) are named ``NAME[i]``.
 """
 
+import importlib.util
 import os
 
-import yaml
-
-SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "sw", "kdb_regmap.yaml")
+SOURCE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "sw", "kdb_regmap.py")
 
 
-def _bits(text):
-    high, low = (int(part) for part in str(text).split(":"))
-    return high, low
+def load_source(path=SOURCE):
+    """The generated register map module, loaded from its file."""
+    spec = importlib.util.spec_from_file_location("kdb_regmap", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
 
 
 class Field:
     def __init__(self, spec):
         self.name = spec["name"]
-        self.high, self.low = _bits(spec["bits"])
-        self.width = self.high - self.low + 1
+        self.low = spec["lsb"]
+        self.width = spec["width"]
+        self.high = self.low + self.width - 1
         self.mask = ((1 << self.width) - 1) << self.low
-        self.reset = spec.get("reset", 0)
-        self.min = spec.get("min")
-        self.max = spec.get("max")
+        self.reset = spec["reset"]
+        self.min = spec["min"]
+        self.max = spec["max"]
 
     def get(self, value):
         return (value >> self.low) & ((1 << self.width) - 1)
@@ -52,35 +55,34 @@ class Register:
 
 
 class Table:
-    def __init__(self, spec):
-        self.name = spec["name"]
+    def __init__(self, name, spec):
+        self.name = name
         self.offset = spec["offset"]
-        self.banks = spec.get("banks", 1)
-        self.bank_stride = spec.get("bank_stride", 0)
+        self.banks = spec["banks"]
+        self.bank_stride = spec["bank_stride"]
         self.entries = spec["entries"]
         self.stride = spec["stride"]
-        self.words = [word["name"] for word in spec.get("words", [])] or ["value"]
-        self.bits = _bits(spec["bits"]) if "bits" in spec else (31, 0)
-        self.reset = spec.get("reset", 0)
+        self.words = list(spec["words"])
+        self.bits = (spec["lsb"] + spec["width"] - 1, spec["lsb"])
+        self.reset = spec["reset"]
 
 
 class RegisterMap:
     def __init__(self, path=SOURCE):
-        with open(path, encoding="utf-8") as handle:
-            source = yaml.safe_load(handle)
-        self.addr_width = source["addr_width"]
+        source = load_source(path)
+        self.addr_width = source.ADDR_WIDTH
         self.registers = {}
         self.by_offset = {}
-        for spec in source["registers"]:
+        for base_name, spec in source.REGISTERS.items():
             fields = [Field(field) for field in spec["fields"]]
-            count = spec.get("count", 1)
+            count = spec["count"]
             for index in range(count):
-                name = spec["name"] if count == 1 else f"{spec['name']}[{index}]"
-                offset = spec["offset"] + index * spec.get("stride", 0)
+                name = base_name if count == 1 else f"{base_name}[{index}]"
+                offset = spec["offset"] + index * spec["stride"]
                 register = Register(name, offset, spec["access"], fields)
                 self.registers[name] = register
                 self.by_offset[offset] = register
-        self.tables = {spec["name"]: Table(spec) for spec in source["tables"]}
+        self.tables = {name: Table(name, spec) for name, spec in source.TABLES.items()}
 
     def __getitem__(self, name):
         return self.registers[name]

@@ -46,29 +46,37 @@ SliceModel(channels=64, beams=4, position=0, terminal=True)
     for late setup when its context set was obtained fewer than
     ``setup_periods`` periods before its first output period.
 
+    Settled points of the specification that the model follows:
+
+    * ``rnd16`` of the context constants rounds the exact value half up to
+      16 fraction bits (dx, dz: shift by 33, a, l, alpha: by 30, c: by 16,
+      beta: by 44). Elsewhere ``rnd(v, f)`` shifts right by f, half up.
+    * The global element index is ``channels * position + j``.
+    * A line dropped at a trigger after acquiring 1 to 255 samples takes its
+      turn at line sample L with one termination beat per active beam. A
+      line that acquired nothing (two triggers with no accepted enable
+      between them) is removed from the line table at once, before the
+      second trigger commits, and has no turn and no beat.
+    * ``LINES_DONE`` counts lines whose last output period was issued, so
+      not dropped lines. ``LINES_OUT`` counts lines whose every beam got a
+      ``tlast`` beat, termination beats included, ``LINES_MARKED`` those
+      whose completing beat carried the mark.
+    * A slice with no output of its own in a period sends nothing on the
+      cascade, and flags ``cascade`` when its upstream is valid.
+    * HOLDOFF writes whose field value is outside 256 to 1,014 fail.
+      Addresses with bits 1:0 nonzero are unmapped.
+
     Readings where the specification leaves a choice:
 
-    * ``rnd(v, 16)`` of the context constants rounds to 16 fraction bits
-      (dx, dz: shift by 33, a, l, alpha: by 30, c: by 16, beta: by 44).
-      Everywhere else, and for lambda, ``rnd(v, f)`` shifts right by f.
-    * The global element index is ``channels * position + j``.
     * An inactive context neither adds to the sums nor sets ``saturate``.
-    * A line dropped at a trigger takes its turn at line sample L. When it
-      acquired no sample, its turn falls on the next line's first output
-      period. The period then carries the new line, and the dropped line's
-      termination beats go ahead of the new line's beats.
     * A line table entry is freed at the end of period last + 64, so a
       trigger that belongs to that period still finds it in use. A dropped
       line's last output period is its turn.
     * A rejected enable marks the lines that still have an output period to
       come. A disagreeing cascade marks the period, not the line.
-    * ``LINES_DONE`` also counts a dropped line at its turn. ``LINES_OUT``
-      counts every line whose beams all got a ``tlast`` beat, termination
-      beats included, so dropped and overflowed lines count there (and in
-      ``LINES_MARKED``).
-    * HOLDOFF writes outside 256 to 1,014 fail. Unaligned addresses are
-      unmapped. Bits outside a register's fields read as 0. Per-beam
-      descriptor registers of beams 2 and 3 stay mapped in a 2-beam build.
+    * Bits outside a register's fields read as 0 and are ignored on writes,
+      also for the HOLDOFF range check. Per-beam descriptor registers of
+      beams 2 and 3 stay mapped in a 2-beam build.
     * The output FIFO works at period granularity: pops are applied before
       the period's beats are written, so overflow is exact only when the
       sink is stopped or always ready.
@@ -559,6 +567,11 @@ class SliceModel:
                     running.dropped = True
                     running.drop_reason = "abort"
                     self._release_set(running)
+                if acquired == 0:
+                    # Nothing acquired: removed at once, no turn and no beat
+                    running.drop_reason = "empty"
+                    running.done = True
+                    self.table.remove(running)
             self.running = None
 
         if not self.queue:
@@ -626,6 +639,7 @@ class SliceModel:
         for line in self.table:
             if not line.dropped and line.first_period <= now <= line.last_period:
                 output = line
+        assert output is None or not turns, "a turn falls on an output period"
 
         own = None
         if output is not None:
@@ -633,6 +647,7 @@ class SliceModel:
             sums = self._compute(output, n, now)
             own = CascadeWord(now, output.line_id, n == 0, output.marked, sums)
         elif turns:
+            assert len(turns) == 1, "two dropped lines share a turn"
             own = CascadeWord(now, turns[-1].line_id, True, True, [0] * (3 * self.cfg_beams))
 
         word, agree = self._cascade(own, upstream, now)
@@ -641,13 +656,12 @@ class SliceModel:
         if self.terminal:
             self._terminal_period(now, output, turns, word, agree)
 
-        finished = list(turns)
-        if output is not None and now == output.last_period:
-            finished.append(output)
-        for line in finished:
+        for line in turns:
             line.done = True
+        if output is not None and now == output.last_period:
+            output.done = True
             self._count("LINES_DONE")
-            self._release_set(line)
+            self._release_set(output)
         self.table = [line for line in self.table
                       if not (line.done and line.last_period + FREE_DELAY <= now)]
         self._allocate_sets(now + 1)

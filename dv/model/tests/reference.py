@@ -1,5 +1,6 @@
 # Scalar reference of the slice datapath, written from the specification
 
+import math
 from math import isqrt
 
 
@@ -89,3 +90,20 @@ def slice_sums(elem, desc, position, channels, n, holdoff, read_sample, coef, wi
                 a_sum += value
         sums += [main_sum, a_sum, b_sum]
     return sums
+
+
+def nco_index(phase, increment, n):
+    """Phase of output n in 1/4096 turn, rounded half up, modulo 4096."""
+    theta = (phase + n * increment) % (1 << 32)
+    return ((2 * theta + (1 << 20)) // (1 << 21)) % 4096
+
+
+def nco_sin(index):
+    """Full-wave sine without quadrant folding, halves away from zero."""
+    value = 32767 * math.sin(2 * math.pi * index / 4096)
+    return int(math.copysign(math.floor(abs(value) + 0.5), value))
+
+
+def nco_cos(index):
+    value = 32767 * math.cos(2 * math.pi * index / 4096)
+    return int(math.copysign(math.floor(abs(value) + 0.5), value))

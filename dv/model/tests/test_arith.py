@@ -5,6 +5,7 @@ from math import isqrt, sqrt, sin, pi
 import numpy as np
 
 import kdb_arith as ka
+import reference
 
 
 def test_round_half_up_and_saturate():
@@ -89,15 +90,41 @@ def test_lagrange_table_against_float_formula():
 
 def test_sine_table_and_nco():
     table = ka.SINE_TABLE
-    assert len(table) == 1024
-    assert table[0] == round(32767 * sin(2 * pi * 0.5 / 4096))
-    assert table[1023] == 32767
-    for index in range(0, 4096, 7):
-        angle = 2 * pi * (index + 0.5) / 4096
-        assert abs(ka.nco_sin(index) - 32767 * np.sin(angle)) <= 0.5
-        assert abs(ka.nco_cos(index) - 32767 * np.sin(2 * pi * (index + 1024 + 0.5) / 4096)) <= 0.5
+    assert len(table) == 1025
+    assert table[0] == 0 and table[512] == 23170 and table[1024] == 32767
+    assert table[1] == 50 and table[1023] == 32767 and table[1000] == 32745
+    # No entry lies near a rounding half, so float64 decides every rounding
+    exact = [32767 * sin(2 * pi * j / 4096) for j in range(1025)]
+    assert min(abs(v - np.floor(v) - 0.5) for v in exact) > 1e-6
+    assert list(table) == [int(np.floor(v + 0.5)) for v in exact]
+    # Quarter-wave folding against the full wave, every index
+    for index in range(4096):
+        assert ka.nco_sin(index) == reference.nco_sin(index), index
+        assert ka.nco_cos(index) == reference.nco_cos(index), index
+    assert [ka.nco_sin(k) for k in (0, 1024, 2048, 3072)] == [0, 32767, 0, -32767]
+    assert [ka.nco_cos(k) for k in (0, 1024, 2048, 3072)] == [32767, 0, -32767, 0]
+
+
+def test_nco_index_rounds_phase():
+    # Half a step rounds up, just below rounds down, the top wraps to 0
+    assert ka.nco_index(0x0007FFFF, 0, 0) == 0
+    assert ka.nco_index(0x00080000, 0, 0) == 1
+    assert ka.nco_index(0x00180000, 0, 5) == 2
+    assert ka.nco_index(0xFFF7FFFF, 0, 0) == 4095
+    assert ka.nco_index(0xFFF80000, 0, 0) == 0
     assert ka.nco_index(0xFFF00000, 0x00100000, 1) == 0
     assert ka.nco_index(0, 0x80000000, 3) == 2048
+    rng = np.random.default_rng(17)
+    for _ in range(5000):
+        phase, increment = (int(v) for v in rng.integers(0, 1 << 32, 2))
+        n = int(rng.integers(0, 16384))
+        assert ka.nco_index(phase, increment, n) == reference.nco_index(phase, increment, n)
+        # Table value within half a step of the exact phase, plus the table rounding
+        theta = 2 * pi * ((phase + n * increment) % (1 << 32)) / 2 ** 32
+        index = ka.nco_index(phase, increment, n)
+        bound = 32767 * pi / 4096 + 0.5
+        assert abs(ka.nco_sin(index) - 32767 * sin(theta)) <= bound
+        assert abs(ka.nco_cos(index) - 32767 * np.cos(theta)) <= bound
 
 
 def test_rsqrt_against_float():

@@ -55,15 +55,21 @@ def test_reset_values_and_access_rules():
     assert not model.apb_write(ADDR["ID"], 1)
     assert not model.apb_write(ADDR["LINES_OUT"], 1)
     assert not model.apb_write(ADDR["IRQ_MASK"], 1, strb=0x3)
-    for addr in (0x038, 0x138, 0x1A4, 0x400 + 16 * 0x10, 0xD00 + 31 * 4, 0xE00, 0x002):
+    for addr in (0x038, 0x138, 0x1A4, 0x400 + 16 * 0x10, 0xD00 + 31 * 4, 0xE00, 0x002, 0x019,
+                 0x01A, 0x01B, 0x401, 0x802):
         assert not model.apb_read(addr)[1]
         assert not model.apb_write(addr, 0)
     assert model.apb_write(ADDR["IRQ_MASK"], 0xFFFFFFFF)
     assert model.apb_read(ADDR["IRQ_MASK"]) == (0x3FF, True)
-    # Holdoff range
+    # Holdoff range, a failed write changes nothing
+    assert model.apb_write(ADDR["HOLDOFF"], 256)
     assert not model.apb_write(ADDR["HOLDOFF"], 255)
+    assert not model.apb_write(ADDR["HOLDOFF"], 0)
     assert not model.apb_write(ADDR["HOLDOFF"], 1015)
+    assert not model.apb_write(ADDR["HOLDOFF"], 1023)
+    assert model.apb_read(ADDR["HOLDOFF"]) == (256, True)
     assert model.apb_write(ADDR["HOLDOFF"], 1014)
+    assert model.apb_read(ADDR["HOLDOFF"]) == (1014, True)
 
 
 def test_flags_irq_and_write_one_to_clear():
@@ -250,6 +256,109 @@ def test_layout_configuration_sums():
     assert model.flags == 0
 
 
+def test_layout_dual_apodization_uses_global_index():
+    # g = 16 * 1 + j puts all 16 channels of position 1 in group 1 (sum B) for groups of 16
+    model = km.SliceModel(channels=16, beams=2, position=1, terminal=False)
+    host = kh.Beamformer(model.apb_write, channels=16, beams=2, position=1)
+    host.line(elements=64, steer_deg=(-5.0, 5.0), depth=256, holdoff=256, dax=(16, 0.0),
+              line_id=9)
+    assert model.queue[0]["dax_log2g"] == 4
+    for period in range(600):
+        upstream = (km.CascadeWord(period, 9, period == 256, False, [0] * 6)
+                    if 256 <= period < 512 else None)
+        model.period(np.full(16, 500), int(period == 0), upstream)
+    words = model.cascade_out
+    assert len(words) == 256 and model.flags == 0
+    for beam in range(2):
+        assert all(w.sums[3 * beam + 1] == 0 for w in words)
+        assert sum(abs(w.sums[3 * beam + 2]) for w in words) > 0
+    # Groups of 32 put position 1 (g = 16 to 31) in group 0 (sum A)
+    model = km.SliceModel(channels=16, beams=2, position=1, terminal=False)
+    host = kh.Beamformer(model.apb_write, channels=16, beams=2, position=1)
+    host.line(elements=64, steer_deg=(-5.0, 5.0), depth=256, holdoff=256, dax=(32, 0.0),
+              line_id=9)
+    for period in range(600):
+        upstream = (km.CascadeWord(period, 9, period == 256, False, [0] * 6)
+                    if 256 <= period < 512 else None)
+        model.period(np.full(16, 500), int(period == 0), upstream)
+    assert all(w.sums[2] == 0 and w.sums[5] == 0 for w in model.cascade_out)
+    assert sum(abs(w.sums[1]) for w in model.cascade_out) > 0
+
+
+def test_context_constants_round_half_up_to_16_bits():
+    # One element at the origin, unit normal along z; beam along z (sin 0, cos 1 in Q1.30)
+    elem = np.array([[0, 0, 0, 1 << 30]], dtype=np.int64)
+    beam = {"origin_x": 0, "origin_z": 0, "sin": 0, "cos": 1 << 30, "t_start": 0, "nco_phase": 0}
+    desc = {"scale": 1 << 32, "fnum": 1 << 12, "inv_h": 1 << 31, "dax_log2g": 0, "beams": 1,
+            "beam": [beam]}
+    # (O - e) * s in Q8.23 times Q6.26 is 49 fraction bits: 2^32 of it is 1/2 of 2^-16
+    cases = [(1, 0, 1), (-1, 0, 0), (-3, 0, -1), (3, 0, 2), (0, 1, 1), (0, -1, 0), (0, -3, -1)]
+    for origin_x, origin_z, expected in cases:
+        beam.update(origin_x=origin_x, origin_z=origin_z)
+        consts = km.context_constants(elem, desc, 0, 1, 1)
+        dx = expected if origin_x else 0
+        dz = expected if origin_z else 0
+        # a = dz (cos = 1), l = -dx, alpha = dz (nz = 1), c = rnd16 of (dx^2 + dz^2) 2^-32
+        assert consts["a"][0, 0] == dz
+        assert consts["lat"][0, 0] == -dx
+        assert consts["alpha"][0, 0] == dz
+        assert consts["c"][0, 0] == (dx * dx + dz * dz + (1 << 15)) >> 16
+        assert consts["beta"][0, 0] == 1 << 16
+    # c: dx = dz = 128 * 2^-16 gives exactly 2^15 * 2^-32, a half, which rounds up
+    beam.update(origin_x=256, origin_z=256)
+    consts = km.context_constants(elem, desc, 0, 1, 1)
+    assert consts["a"][0, 0] == 128 and consts["c"][0, 0] == 1
+    beam.update(origin_x=-256, origin_z=-254)
+    consts = km.context_constants(elem, desc, 0, 1, 1)
+    assert consts["a"][0, 0] == -127 and consts["c"][0, 0] == 0
+    # beta: sin = 1 and nx = 2^-17 make exactly half of 2^-16
+    elem = np.array([[0, 0, 1 << 13, 0]], dtype=np.int64)
+    beam.update(origin_x=0, origin_z=0, sin=1 << 30)
+    assert km.context_constants(elem, desc, 0, 1, 1)["beta"][0, 0] == 1
+    beam.update(sin=-(1 << 30))
+    assert km.context_constants(elem, desc, 0, 1, 1)["beta"][0, 0] == 0
+    # lambda = rnd(F * l, 22): F = 1 (2^12), l = 2^9 * 2^-16 gives exactly 1/2
+    elem = np.array([[0, 0, 0, 1 << 30]], dtype=np.int64)
+    beam.update(sin=0, origin_x=-(1 << 10))
+    consts = km.context_constants(elem, desc, 0, 1, 1)
+    assert consts["lat"][0, 0] == 1 << 9 and consts["lam"][0, 0] == 1
+    beam.update(origin_x=1 << 10)
+    consts = km.context_constants(elem, desc, 0, 1, 1)
+    assert consts["lat"][0, 0] == -(1 << 9) and consts["lam"][0, 0] == 0
+
+
+def test_cascade_needs_own_output():
+    own_line = km.SliceModel(position=2, terminal=False)
+    host = kh.Beamformer(own_line.apb_write, position=2)
+    host.line(elements=256, depth=256, steer_deg=(0.0,), holdoff=256, line_id=4)
+    idle = km.SliceModel(position=2, terminal=False)
+    for period in range(520):
+        upstream = (km.CascadeWord(period, 4, period == 256, False, [7] * 12)
+                    if 256 <= period < 300 else None)
+        got = idle.period(np.full(64, 100), 0, upstream)
+        assert got is None
+        word = own_line.period(np.full(64, 100), int(period == 0), upstream)
+        if 256 <= period < 512:
+            # Upstream missing from period 300 on: own sums only, marked
+            assert word.tag == 4 and word.mark == (period >= 300)
+    assert idle.cascade_out == [] and idle.flags == 1 << km.FLAG_BIT["cascade"]
+    assert own_line.flags >> km.FLAG_BIT["cascade"] & 1
+    words = own_line.cascade_out
+    # Own sums alone, from the same line with an agreeing all-zero upstream
+    reference_line = km.SliceModel(position=2, terminal=False)
+    kh.Beamformer(reference_line.apb_write, position=2).line(
+        elements=256, depth=256, steer_deg=(0.0,), holdoff=256, line_id=4)
+    for period in range(520):
+        upstream = (km.CascadeWord(period, 4, period == 256, False, [0] * 12)
+                    if 256 <= period < 512 else None)
+        reference_line.period(np.full(64, 100), int(period == 0), upstream)
+    own = reference_line.cascade_out
+    assert len(own) == len(words) == 256 and reference_line.flags == 0
+    assert any(any(w.sums) for w in own)
+    assert [w.sums for w in words[44:]] == [w.sums for w in own[44:]]
+    assert all(w.sums == [a + 7 for a in o.sums] for w, o in zip(words[:44], own[:44]))
+
+
 # Line timeline
 
 
@@ -298,7 +407,12 @@ def test_truncate_drop_and_double_trigger():
     assert len(lines) == 3
     assert [len(lines[0][0]), len(lines[1][0]), len(lines[2][0])] == [75, 1, 128]
     assert lines[0][0][-1].tuser == 2 and lines[1][0][0] == km.Beat(0, 0, 3, 1)
+    assert lines[1][1] == [km.Beat(0, 1, 3, 1)]
     assert lines[2][1][-1].tuser == 0
+    # The dropped line has no output period, so LINES_DONE leaves it out
+    assert model.counters["LINES_DONE"] == 2
+    assert model.counters["LINES_OUT"] == 3 and model.counters["LINES_MARKED"] == 2
+    assert model.counters["LINES_DROPPED"] == 0
 
 
 def test_two_triggers_without_enable():
@@ -307,13 +421,39 @@ def test_two_triggers_without_enable():
     host.line(depth=256, steer_deg=(0.0,), holdoff=256, line_id=7)
     host.line(depth=256, steer_deg=(0.0,), holdoff=256, line_id=8)
     run(model, 1)
-    model.period(np.zeros(64), triggers_before=2)
+    model.trigger()
+    # The line that acquired nothing is removed at once
+    assert model.apb_read(ADDR["STATUS"])[0] >> 4 & 15 == 1
+    model.period(np.zeros(64), triggers_before=1)
+    assert model.apb_read(ADDR["STATUS"])[0] >> 4 & 15 == 1
     run(model, 600)
     model.flush()
     assert model.lines[0].dropped and not model.lines[1].dropped
-    assert model.beats[0] == km.Beat(0, 0, 3, 1)
-    assert len(model.beats) == 1 + 64
-    assert model.counters["LINES_OUT"] == 2 and model.counters["LINES_MARKED"] == 1
+    assert model.flags == 1 << km.FLAG_BIT["abort"]
+    assert model.counters["LINES_ABORTED"] == 1
+    # No turn and no termination beat: the cascade and stream carry line 8 only
+    assert [w.tag for w in model.cascade_out] == [8] * 256
+    assert model.cascade_out[0].first and not model.cascade_out[0].mark
+    assert len(model.beats) == 64
+    assert model.beats[0].tuser == 1 and model.beats[-1].tuser == 0 and model.beats[-1].tlast
+    assert [b.tlast for b in model.beats].count(1) == 1
+    assert model.counters["LINES_DONE"] == 1
+    assert model.counters["LINES_OUT"] == 1 and model.counters["LINES_MARKED"] == 0
+    assert model.counters["LINES_DROPPED"] == 0
+
+
+def test_late_setup_drops_line_with_terminations_only():
+    model = km.SliceModel(setup_periods=300)
+    host = kh.Beamformer(model.apb_write)
+    host.line(depth=256, steer_deg=(-1.0, 0.0, 1.0), holdoff=256, line_id=3)
+    run(model, 700, triggers=(5,))
+    model.flush()
+    assert model.flags == 1 << km.FLAG_BIT["setup_late"]
+    # The turn falls at line sample L: one marked word, one termination per beam
+    assert [(w.period, w.tag, w.first, w.mark) for w in model.cascade_out] == [(261, 3, True, True)]
+    assert model.beats == [km.Beat(0, beam, 3, 1) for beam in range(3)]
+    assert model.counters["LINES_DONE"] == 0 and model.counters["LINES_ABORTED"] == 0
+    assert model.counters["LINES_OUT"] == 1 and model.counters["LINES_MARKED"] == 1
 
 
 def test_trigger_with_full_table_and_spacing():
@@ -386,6 +526,11 @@ def test_chain_withheld_descriptor_marks_line():
     chain.flush()
     assert chain.slices[1].flags >> km.FLAG_BIT["cascade"] & 1
     assert chain.slices[2].flags >> km.FLAG_BIT["cascade"] & 1
+    # Slice 1 has no output of its own, so it sends nothing downstream
+    assert chain.slices[0].cascade_out and not chain.slices[1].cascade_out
+    assert len(chain.slices[2].cascade_out) == 256
+    assert all(w.mark for w in chain.slices[2].cascade_out)
+    assert not any(w.mark for w in chain.slices[0].cascade_out)
     assert chain.terminal.beats[-1].tuser & 2
     assert chain.terminal.counters["LINES_MARKED"] == 1
 
@@ -416,9 +561,11 @@ def baseband_reference(model, line):
                 weight = ka.coherence_weight(s_ab, s_aa, s_bb, desc["coh_eps"])
             weighted = reference.sat(reference.rnd(mains[n] * weight, 15), 32)
             gained = reference.sat(reference.rnd(weighted, desc["gain_shift"]), 18)
-            index = ((desc["beam"][beam]["nco_phase"] + n * desc["nco_inc"]) % 2 ** 32) >> 20
-            in_phase.append(reference.sat(reference.rnd(gained * ka.nco_cos(index), 15), 18))
-            quad.append(reference.sat(reference.rnd(-gained * ka.nco_sin(index), 15), 18))
+            index = reference.nco_index(desc["beam"][beam]["nco_phase"], desc["nco_inc"], n)
+            cos_k = reference.nco_cos(index)
+            sin_k = reference.nco_sin(index)
+            in_phase.append(reference.sat(reference.rnd(gained * cos_k, 15), 18))
+            quad.append(reference.sat(reference.rnd(-gained * sin_k, 15), 18))
         decim = desc["decim"]
         instants = [n for n in range(depth) if (n + 1) % decim == 0 or n == depth - 1]
         result = []
@@ -474,14 +621,18 @@ def echo_samples(probe, origin, scatterers, fs, c_mps, periods, f0=5e6, amplitud
     return np.clip(np.round(samples), -8192, 8191).astype(np.int64)
 
 
-def test_output_accuracy_against_float_das():
+@pytest.mark.parametrize("f_demod_mhz,nco_phase", [
+    (5.0, 0),
+    (4.9, (0x12345678, 0x9ABCDEF1, 0x0F0F0F0F)),
+], ids=["on-grid", "off-grid"])
+def test_output_accuracy_against_float_das(f_demod_mhz, nco_phase):
     fs = 40e6
     c_mps = 1540.0
     depth = 1024
     model = km.SliceModel()
     host = kh.Beamformer(model.apb_write)
     setup = host.line(depth=depth, steer_deg=(-1.5, 0.0, 1.5), dax=None, holdoff="auto",
-                      gain_shift=8, fnum=1.5)
+                      gain_shift=8, fnum=1.5, f_demod_mhz=f_demod_mhz, nco_phase=nco_phase)
     probe = setup.probe
     scatterers = [np.array([0.0, z]) for z in (4.0, 8.0, 12.0, 16.0)] + [np.array([0.5, 10.0])]
     periods = depth + setup.holdoff + 40
@@ -534,7 +685,7 @@ def test_output_accuracy_against_float_das():
         total_error += float(np.sum(np.abs(got - filtered) ** 2))
         total_signal += float(np.sum(np.abs(filtered) ** 2))
     ratio_db = 10 * np.log10(total_signal / total_error)
-    print(f"model I/Q error energy {ratio_db:.1f} dB below signal")
+    print(f"model I/Q error energy {ratio_db:.1f} dB below signal (NCO {f_demod_mhz} MHz)")
     assert np.max(np.abs(got)) > 2000
     assert ratio_db >= 60.0
 
