@@ -1,0 +1,441 @@
+// Coherence weight and weighted main sum
+
+module kdb_coh_weight
+  import kdb_pkg::*;
+#(
+    parameter  int WINDOW_W   = 53,
+    localparam int BEAM_IDX_W = BEAM_W
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          valid_i,
+    input  logic         [BEAM_IDX_W-1:0] beam_i,
+    input  logic                          last_i,
+    input  kdb_out_tag_t                  tag_i,
+    input  logic signed  [  WINDOW_W-1:0] ab_i,
+    input  logic         [  WINDOW_W-1:0] aa_i,
+    input  logic         [  WINDOW_W-1:0] bb_i,
+    input  logic signed  [     SUM_W-1:0] main_i,
+    input  logic         [  WEIGHT_W-1:0] eps_i,
+    input  logic                          weigh_i,
+    input  logic                          sample_i,
+    output logic                          valid_o,
+    output logic         [BEAM_IDX_W-1:0] beam_o,
+    output logic                          last_o,
+    output kdb_out_tag_t                  tag_o,
+    output logic         [     SUM_W-1:0] main_o
+);
+
+  localparam int M_W = 16;
+  localparam int Q_W = 25;
+  localparam int EXP_W = 5;
+  localparam int SHIFT_W = 6;
+  localparam int HIGH_W = WINDOW_W - 26;
+  localparam int LOW_W = 26;
+  localparam int PRODUCT_W = WINDOW_W + Q_W + 1;
+  localparam int T_W = 19;
+  localparam int RHO_W = 18;
+  localparam int SCALED_W = SUM_W + WEIGHT_W + 1;
+  localparam logic [M_W-1:0] M_FLOOR = 16'h4000;
+
+  typedef struct packed {
+    logic [BEAM_IDX_W-1:0]      beam;
+    logic                       last;
+    kdb_out_tag_t               tag;
+    logic signed [WINDOW_W-1:0] ab;
+    logic [SHIFT_W-1:0]         shift;
+    logic                       zero;
+    logic signed [SUM_W-1:0]    main;
+    logic [WEIGHT_W-1:0]        eps;
+    logic                       weigh;
+    logic sample;
+  } item_t;
+
+  // Capture the window sums
+  logic                 valid_s1;
+  item_t                item_s1;
+  logic  [WINDOW_W-1:0] aa_s1;
+  logic  [WINDOW_W-1:0] bb_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_s1.beam   <= beam_i;
+    item_s1.last   <= last_i;
+    item_s1.tag    <= tag_i;
+    item_s1.ab     <= ab_i;
+    item_s1.shift  <= '0;
+    item_s1.zero   <= aa_i == '0 || bb_i == '0;
+    item_s1.main   <= main_i;
+    item_s1.eps    <= eps_i;
+    item_s1.weigh  <= weigh_i;
+    item_s1.sample <= sample_i;
+    aa_s1          <= aa_i;
+    bb_s1          <= bb_i;
+  end
+
+  // Find e = floor(floor(log2 X) / 2) for both energies
+  function automatic logic [EXP_W-1:0] half_log2(logic [WINDOW_W-1:0] value);
+    logic [EXP_W-1:0] result;
+    result = '0;
+    for (int bit_index = 0; bit_index < WINDOW_W; bit_index++) begin
+      if (value[bit_index]) result = EXP_W'(bit_index / 2);
+    end
+    return result;
+  endfunction
+
+  logic                 valid_s2;
+  item_t                item_s2;
+  logic  [WINDOW_W-1:0] aa_s2;
+  logic  [WINDOW_W-1:0] bb_s2;
+  logic  [   EXP_W-1:0] aa_exp_s2;
+  logic  [   EXP_W-1:0] bb_exp_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_s2       <= item_s1;
+    item_s2.shift <= SHIFT_W'(half_log2(aa_s1)) + SHIFT_W'(half_log2(bb_s1)) + SHIFT_W'(8);
+    aa_s2         <= aa_s1;
+    bb_s2         <= bb_s1;
+    aa_exp_s2     <= half_log2(aa_s1);
+    bb_exp_s2     <= half_log2(bb_s1);
+  end
+
+  // Normalize to m in [2^14, 2^16)
+  function automatic logic [M_W-1:0] normalize(logic [WINDOW_W-1:0] value,
+                                               logic [EXP_W-1:0] exponent);
+    if (2 * exponent >= 14) begin
+      return M_W'(value >> (2 * exponent - 14));
+    end
+    return M_W'(value << (14 - 2 * exponent));
+  endfunction
+
+  logic            valid_s3;
+  item_t           item_s3;
+  logic  [M_W-1:0] aa_m_s3;
+  logic  [M_W-1:0] bb_m_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  // Feed 2^14 for an empty window, whose weight does not use the root
+  always_ff @(posedge clk) begin
+    item_s3 <= item_s2;
+    aa_m_s3 <= item_s2.zero ? M_FLOOR : normalize(aa_s2, aa_exp_s2);
+    bb_m_s3 <= item_s2.zero ? M_FLOOR : normalize(bb_s2, bb_exp_s2);
+  end
+
+  // Reciprocal square roots of both energies
+  logic            root_valid;
+  item_t           root_item;
+  logic  [Q_W-1:0] aa_q;
+  logic  [Q_W-1:0] bb_q;
+  logic            bb_valid;
+  logic            unused_bb_side;
+
+  kdb_rsqrt #(
+      .side_t(item_t)
+  ) u_rsqrt_aa (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(valid_s3),
+      .m_i    (aa_m_s3),
+      .side_i (item_s3),
+      .valid_o(root_valid),
+      .q_o    (aa_q),
+      .side_o (root_item)
+  );
+
+  kdb_rsqrt #(
+      .side_t(logic)
+  ) u_rsqrt_bb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(valid_s3),
+      .m_i    (bb_m_s3),
+      .side_i (1'b0),
+      .valid_o(bb_valid),
+      .q_o    (bb_q),
+      .side_o (unused_bb_side)
+  );
+
+  // Multiply S_AB by q_AA in two halves, each in two stages
+  logic signed [ Q_W+HIGH_W:0] high_product;
+  logic signed [Q_W+LOW_W+1:0] low_product;
+  logic                        valid_t0;
+  item_t                       item_t0;
+  logic        [      Q_W-1:0] bb_q_t0;
+  logic                        valid_t1;
+  item_t                       item_t1;
+  logic        [      Q_W-1:0] bb_q_t1;
+
+  kdb_split_mul #(
+      .A_W(Q_W + 1),
+      .B_W(HIGH_W)
+  ) u_t_high (
+      .clk(clk),
+      .a_i($signed({1'b0, aa_q})),
+      .b_i($signed(root_item.ab[WINDOW_W-1:LOW_W])),
+      .p_o(high_product)
+  );
+
+  kdb_split_mul #(
+      .A_W(Q_W + 1),
+      .B_W(LOW_W + 1)
+  ) u_t_low (
+      .clk(clk),
+      .a_i($signed({1'b0, aa_q})),
+      .b_i($signed({1'b0, root_item.ab[LOW_W-1:0]})),
+      .p_o(low_product)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_t0 <= 1'b0;
+      valid_t1 <= 1'b0;
+    end else begin
+      valid_t0 <= root_valid;
+      valid_t1 <= valid_t0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_t0 <= root_item;
+    bb_q_t0 <= bb_q;
+    item_t1 <= item_t0;
+    bb_q_t1 <= bb_q_t0;
+  end
+
+  logic                        valid_t2;
+  item_t                       item_t2;
+  logic        [      Q_W-1:0] bb_q_t2;
+  logic signed [PRODUCT_W-1:0] product_t2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_t2 <= 1'b0;
+    end else begin
+      valid_t2 <= valid_t1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_t2    <= item_t1;
+    bb_q_t2    <= bb_q_t1;
+    product_t2 <= (PRODUCT_W'(high_product) <<< LOW_W) + PRODUCT_W'(low_product);
+  end
+
+  // t = floor(S_AB * q_AA / 2^(e_AA + e_BB + 8))
+  logic                        valid_t3;
+  // Later stages carry the whole item but read only part of it
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_t                       item_t3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [      Q_W-1:0] bb_q_t3;
+  logic signed [PRODUCT_W-1:0] t_full;
+  logic signed [      T_W-1:0] t_t3;
+
+  assign t_full = product_t2 >>> item_t2.shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_t3 <= 1'b0;
+    end else begin
+      valid_t3 <= valid_t2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_t3 <= item_t2;
+    bb_q_t3 <= bb_q_t2;
+    t_t3    <= T_W'(t_full);
+  end
+
+  // rho = min(floor(t * q_BB / 2^25), 32768)
+  logic                    valid_p0;
+  logic                    valid_p1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_t                   item_p0;
+  item_t                   item_p1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [T_W+Q_W:0] rho_product;
+
+  kdb_split_mul #(
+      .A_W(T_W),
+      .B_W(Q_W + 1)
+  ) u_rho (
+      .clk(clk),
+      .a_i(t_t3),
+      .b_i($signed({1'b0, bb_q_t3})),
+      .p_o(rho_product)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p0 <= 1'b0;
+      valid_p1 <= 1'b0;
+    end else begin
+      valid_p0 <= valid_t3;
+      valid_p1 <= valid_p0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_p0 <= item_t3;
+    item_p1 <= item_p0;
+  end
+
+  // Pick the weight
+  logic signed  [     RHO_W-1:0] rho;
+  logic         [  WEIGHT_W-1:0] weight;
+  logic                          valid_p2;
+  logic         [BEAM_IDX_W-1:0] beam_p2;
+  logic                          last_p2;
+  kdb_out_tag_t                  tag_p2;
+  logic signed  [     SUM_W-1:0] main_p2;
+  logic                          sample_p2;
+  logic         [  WEIGHT_W-1:0] weight_p2;
+
+  assign rho = RHO_W'(rho_product >>> 25);
+
+  always_comb begin
+    if (!item_p1.weigh) begin
+      weight = WEIGHT_W'(WEIGHT_ONE);
+    end else if (item_p1.zero) begin
+      weight = item_p1.eps;
+    end else if (rho >= RHO_W'(WEIGHT_ONE)) begin
+      weight = item_p1.eps > WEIGHT_W'(WEIGHT_ONE) ? item_p1.eps : WEIGHT_W'(WEIGHT_ONE);
+    end else if (rho >= $signed({2'b00, item_p1.eps})) begin
+      weight = WEIGHT_W'(rho);
+    end else begin
+      weight = item_p1.eps;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p2 <= 1'b0;
+    end else begin
+      valid_p2 <= valid_p1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beam_p2   <= item_p1.beam;
+    last_p2   <= item_p1.last;
+    tag_p2    <= item_p1.tag;
+    main_p2   <= item_p1.main;
+    sample_p2 <= item_p1.sample;
+    weight_p2 <= weight;
+  end
+
+  // Weighted main sum, sat32(rnd(M * weight, 15))
+  logic                          valid_m0;
+  logic         [BEAM_IDX_W-1:0] beam_m0;
+  logic                          last_m0;
+  kdb_out_tag_t                  tag_m0;
+  logic                          sample_m0;
+  logic                          valid_m1;
+  logic         [BEAM_IDX_W-1:0] beam_m1;
+  logic                          last_m1;
+  kdb_out_tag_t                  tag_m1;
+  logic                          sample_m1;
+  logic signed  [  SCALED_W-1:0] scaled_m1;
+  logic signed  [  SCALED_W-1:0] rounded;
+
+  kdb_split_mul #(
+      .A_W(WEIGHT_W + 1),
+      .B_W(SUM_W)
+  ) u_scaled (
+      .clk(clk),
+      .a_i($signed({1'b0, weight_p2})),
+      .b_i(main_p2),
+      .p_o(scaled_m1)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_m0 <= 1'b0;
+      valid_m1 <= 1'b0;
+    end else begin
+      valid_m0 <= valid_p2;
+      valid_m1 <= valid_m0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    beam_m0   <= beam_p2;
+    last_m0   <= last_p2;
+    tag_m0    <= tag_p2;
+    sample_m0 <= sample_p2;
+    beam_m1   <= beam_m0;
+    last_m1   <= last_m0;
+    tag_m1    <= tag_m0;
+    sample_m1 <= sample_m0;
+  end
+
+  // A weight of at most one cannot grow the sum, so the narrowing to 32 bits
+  // needs no saturation. The eps field is limited to 32768 at the push.
+  assign rounded = (scaled_m1 + SCALED_W'(1 << 14)) >>> 15;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= valid_m1;
+    end
+  end
+
+  // A tick without a sample carries zero
+  always_ff @(posedge clk) begin
+    beam_o <= beam_m1;
+    last_o <= last_m1;
+    tag_o  <= tag_m1;
+    main_o <= sample_m1 ? SUM_W'(rounded) : '0;
+  end
+
+`ifndef SYNTHESIS
+  a_weight_range :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_p2 |-> weight_p2 <= WEIGHT_W'(WEIGHT_ONE))
+  else $error("coherence weight above one");
+
+  a_main_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_m1 && sample_m1 |-> rounded == SCALED_W'(signed'(SUM_W'(rounded))))
+  else $error("weighted main sum out of range");
+
+  a_roots_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) root_valid == bb_valid)
+  else $error("root pipelines out of step");
+
+  // t stays within 2^17 because |S_AB| is at most sqrt(S_AA * S_BB)
+  a_t_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_t2 && item_t2.sample && !item_t2.zero |-> t_full == PRODUCT_W'(T_W'(t_full)))
+  else $error("coherence t out of range");
+
+  a_rho_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_p1 && item_p1.sample && !item_p1.zero |-> (rho_product >>> 25) == (T_W + Q_W + 1)'(rho))
+  else $error("coherence rho out of range");
+`endif
+
+endmodule

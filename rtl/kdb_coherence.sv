@@ -1,0 +1,630 @@
+// Coherence weighting
+
+module kdb_coherence
+  import kdb_pkg::*;
+#(
+    parameter kdb_cfg_t CFG = KDB_CFG_PRODUCT,
+    parameter type req_t = kdb_sum_t,
+    parameter type rsp_t = kdb_wsum_t
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             enable_i,
+    input  kdb_line_t [CFG.line_entries-1:0] line_tab_i,
+    input  req_t                             sum_i,
+    output rsp_t                             wsum_o,
+    output kdb_evt_t                         evt_o
+);
+
+  localparam int BEAMS = CFG.beams;
+  localparam int AB_W = 24;
+  localparam int PROD_W = 2 * AB_W;
+  localparam int WINDOW_W = PROD_W + 5;
+  localparam int SEG_W = 6;
+  localparam int INDEX_W = 5;
+  localparam int HALF_MIN = 2;
+  localparam int HALF_MAX = 16;
+  localparam int CENTER = COH_DELAY + 1;
+  localparam int HISTORY = CENTER + HALF_MAX + 1;
+  localparam int HIST_AW = $clog2(HISTORY);
+  localparam int SETS = (BEAMS > 1) ? 2 : 1;
+  localparam int TICK_PHASES = 13;
+  localparam int CONTEXT_PHASE = 6;
+
+  // Schedule within a tick: each beam reads its history twice and writes it
+  // once, and two beams share a multiplier set, three products per beam.
+  function automatic int read_phase(int beam);
+    return 1 + 3 * (beam / 2) + (beam % 2);
+  endfunction
+
+  function automatic int write_phase(int beam);
+    return 3 + (beam % 2);
+  endfunction
+
+  function automatic int ready_phase(int beam);
+    return read_phase(beam) + 7;
+  endfunction
+
+  typedef enum logic [1:0] {
+    OP_NONE  = 2'd0,
+    OP_ENTER = 2'd1,
+    OP_LEAVE = 2'd2,
+    OP_NEXT  = 2'd3
+  } op_e;
+
+  typedef struct packed {
+    logic [SEG_W-1:0]       seg;
+    logic signed [AB_W-1:0] a;
+    logic signed [AB_W-1:0] b;
+  } entry_t;
+
+  typedef struct packed {
+    kdb_out_tag_t     tag;
+    logic [SEG_W-1:0] seg;
+    logic             start;
+    logic sample;
+  } meta_t;
+
+  kdb_line_t line_in;
+  kdb_line_t line_out;
+  logic      unused_line_fields;
+
+  // Only the coherence fields of a line are read here
+  assign unused_line_fields = ^{line_in, line_out};
+
+  // Tick schedule
+  logic [TICK_PHASES:0] phase;
+
+  assign phase[0] = sum_i.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase[TICK_PHASES:1] <= '0;
+    end else begin
+      phase[TICK_PHASES:1] <= phase[TICK_PHASES-1:0];
+    end
+  end
+
+  // Split the incoming ticks into segments of one line or of idle ticks
+  logic               has_sample;
+  logic               new_segment;
+  logic [  SEG_W-1:0] seg_in;
+  logic [INDEX_W-1:0] index_in;
+  logic [INDEX_W-1:0] half_in;
+  logic               last_valid;
+  logic               last_drop;
+  logic [        2:0] last_entry;
+  logic [  SEG_W-1:0] seg_count;
+  logic [INDEX_W-1:0] index_count;
+
+  function automatic logic [INDEX_W-1:0] window_half(logic [4:0] half);
+    if (half < INDEX_W'(HALF_MIN)) return INDEX_W'(HALF_MIN);
+    if (half > INDEX_W'(HALF_MAX)) return INDEX_W'(HALF_MAX);
+    return half;
+  endfunction
+
+  assign line_in = line_tab_i[sum_i.tag.entry];
+  assign has_sample = sum_i.tag.valid && !sum_i.tag.drop;
+  assign new_segment = sum_i.tag.valid != last_valid || last_drop
+                    || (sum_i.tag.valid && (sum_i.tag.first || sum_i.tag.drop
+                    || sum_i.tag.entry != last_entry));
+  assign seg_in = new_segment ? seg_count + 1'b1 : seg_count;
+  assign index_in    = new_segment ? '0
+                     : (index_count == INDEX_W'(HALF_MAX) ? index_count : index_count + 1'b1);
+  assign half_in = window_half(line_in.coh_window[5:1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid  <= 1'b0;
+      last_drop   <= 1'b0;
+      last_entry  <= '0;
+      seg_count   <= '0;
+      index_count <= '0;
+    end else if (sum_i.valid) begin
+      last_valid  <= sum_i.tag.valid;
+      last_drop   <= sum_i.tag.drop;
+      last_entry  <= sum_i.tag.entry;
+      seg_count   <= seg_in;
+      index_count <= index_in;
+    end
+  end
+
+  // Narrow A and B to 24 bits. Sums of 256 channels of 16-bit terms always
+  // fit, so only a faulty upstream can clip, and it is flagged.
+  logic signed [ AB_W-1:0] a_narrow  [BEAMS];
+  logic signed [ AB_W-1:0] b_narrow  [BEAMS];
+  logic        [BEAMS-1:0] a_clipped;
+  logic        [BEAMS-1:0] b_clipped;
+
+  function automatic logic signed [AB_W-1:0] sat24(logic signed [SUM_W-1:0] value);
+    if (value > SUM_W'((1 << (AB_W - 1)) - 1)) return {1'b0, {(AB_W - 1) {1'b1}}};
+    if (value < -SUM_W'(1 << (AB_W - 1))) return {1'b1, {(AB_W - 1) {1'b0}}};
+    return AB_W'(value);
+  endfunction
+
+  for (genvar beam = 0; beam < BEAMS; beam++) begin : g_narrow
+    assign a_narrow[beam]  = sat24(sum_i.dax_a[beam]);
+    assign b_narrow[beam]  = sat24(sum_i.dax_b[beam]);
+    assign a_clipped[beam] = sum_i.dax_a[beam] != SUM_W'(a_narrow[beam]);
+    assign b_clipped[beam] = sum_i.dax_b[beam] != SUM_W'(b_narrow[beam]);
+  end
+
+  // Capture the incoming tick
+  logic signed [ AB_W-1:0] in_a       [BEAMS];
+  logic signed [ AB_W-1:0] in_b       [BEAMS];
+  logic        [SEG_W-1:0] in_seg;
+  logic                    in_take;
+  logic                    in_restart;
+
+  always_ff @(posedge clk) begin
+    if (sum_i.valid) begin
+      for (int beam = 0; beam < BEAMS; beam++) begin
+        in_a[beam] <= has_sample ? a_narrow[beam] : '0;
+        in_b[beam] <= has_sample ? b_narrow[beam] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_seg     <= '0;
+      in_take    <= 1'b0;
+      in_restart <= 1'b0;
+    end else if (sum_i.valid) begin
+      in_seg     <= seg_in;
+      in_take    <= has_sample && index_in < half_in;
+      in_restart <= new_segment;
+    end
+  end
+
+  // Delay the tags and main sums by 16 ticks
+  meta_t             meta_hist[COH_DELAY];
+  logic  [SUM_W-1:0] main_hist[    BEAMS] [COH_DELAY];
+  meta_t             meta_out;
+
+  assign meta_out = meta_hist[COH_DELAY-1];
+  assign line_out = line_tab_i[meta_out.tag.entry];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int tick = 0; tick < COH_DELAY; tick++) begin
+        meta_hist[tick] <= '0;
+      end
+    end else if (sum_i.valid) begin
+      meta_hist[0] <= '{tag: sum_i.tag, seg: seg_in, start: new_segment, sample : has_sample};
+      for (int tick = 1; tick < COH_DELAY; tick++) begin
+        meta_hist[tick] <= meta_hist[tick-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_i.valid) begin
+      for (int beam = 0; beam < BEAMS; beam++) begin
+        main_hist[beam][0] <= sum_i.main[beam];
+        for (int tick = 1; tick < COH_DELAY; tick++) begin
+          main_hist[beam][tick] <= main_hist[beam][tick-1];
+        end
+      end
+    end
+  end
+
+  // Output sample of this tick and its window
+  meta_t                out_meta;
+  logic  [ INDEX_W-1:0] out_half;
+  logic                 out_weigh;
+  logic  [WEIGHT_W-1:0] out_eps;
+  logic  [   SUM_W-1:0] out_main  [BEAMS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_meta  <= '0;
+      out_half  <= INDEX_W'(HALF_MIN);
+      out_weigh <= 1'b0;
+      out_eps   <= '0;
+    end else if (sum_i.valid) begin
+      out_meta  <= meta_out;
+      out_half  <= window_half(line_out.coh_window[5:1]);
+      out_weigh <= enable_i && line_out.coh_en && meta_out.sample;
+      out_eps   <= line_out.coh_eps;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_i.valid) begin
+      for (int beam = 0; beam < BEAMS; beam++) begin
+        out_main[beam] <= main_hist[beam][COH_DELAY-1];
+      end
+    end
+  end
+
+  // History ring addresses
+  logic [HIST_AW-1:0] write_ptr;
+  logic [HIST_AW-1:0] fill_count;
+  logic [HIST_AW-1:0] enter_delay;
+  logic [HIST_AW-1:0] leave_delay;
+  logic [HIST_AW-1:0] enter_addr;
+  logic [HIST_AW-1:0] leave_addr;
+  logic               enter_filled;
+  logic               leave_filled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr  <= HIST_AW'(HISTORY - 1);
+      fill_count <= '0;
+    end else if (sum_i.valid) begin
+      write_ptr <= (write_ptr == HIST_AW'(HISTORY - 1)) ? '0 : write_ptr + 1'b1;
+      if (fill_count != HIST_AW'(HISTORY)) begin
+        fill_count <= fill_count + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [HIST_AW-1:0] ring_back(logic [HIST_AW-1:0] pointer,
+                                                   logic [HIST_AW-1:0] delay);
+    if (pointer >= delay) return pointer - delay;
+    return pointer + HIST_AW'(HISTORY) - delay;
+  endfunction
+
+  assign enter_delay  = HIST_AW'(CENTER) - HIST_AW'(out_half);
+  assign leave_delay  = HIST_AW'(CENTER) + HIST_AW'(out_half);
+  assign enter_addr   = ring_back(write_ptr, enter_delay);
+  assign leave_addr   = ring_back(write_ptr, leave_delay);
+  assign enter_filled = enter_delay < fill_count;
+  assign leave_filled = leave_delay < fill_count;
+
+  // History of A and B per beam
+  entry_t rdata[BEAMS];
+
+  for (genvar beam = 0; beam < BEAMS; beam++) begin : g_history
+    logic                 ce;
+    logic                 we;
+    logic   [HIST_AW-1:0] addr;
+    entry_t               wdata;
+
+    assign we    = phase[write_phase(beam)];
+    assign ce    = we || phase[read_phase(beam)] || phase[read_phase(beam)+1];
+    assign addr  = we ? write_ptr : (phase[read_phase(beam)] ? enter_addr : leave_addr);
+    assign wdata = '{seg: in_seg, a: in_a[beam], b: in_b[beam]};
+
+    kdb_ram_sp #(
+        .WORDS(HISTORY),
+        .WIDTH($bits(entry_t))
+    ) u_history (
+        .clk  (clk),
+        .ce   (ce),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata[beam])
+    );
+  end
+
+  // Issue enter, leave and next operands to each multiplier set
+  op_e                      op_kind   [SETS];
+  logic        [BEAM_W-1:0] op_beam   [SETS];
+  logic signed [  AB_W-1:0] op_a      [SETS];
+  logic signed [  AB_W-1:0] op_b      [SETS];
+  logic                     op_load   [SETS];
+  logic                     op_restart[SETS];
+
+  for (genvar set = 0; set < SETS; set++) begin : g_issue
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        op_kind[set] <= OP_NONE;
+      end else begin
+        op_kind[set] <= OP_NONE;
+        for (int beam = set; beam < BEAMS; beam += 2) begin
+          if (phase[read_phase(beam)+1]) op_kind[set] <= OP_ENTER;
+          if (phase[read_phase(beam)+2]) op_kind[set] <= OP_LEAVE;
+          if (phase[read_phase(beam)+3]) op_kind[set] <= OP_NEXT;
+        end
+      end
+    end
+
+    // Entries of other segments count as zero
+    always_ff @(posedge clk) begin
+      for (int beam = set; beam < BEAMS; beam += 2) begin
+        if (phase[read_phase(beam)+1]) begin
+          op_beam[set] <= BEAM_W'(beam);
+          op_a[set]    <= enter_filled && rdata[beam].seg == out_meta.seg ? rdata[beam].a : '0;
+          op_b[set]    <= enter_filled && rdata[beam].seg == out_meta.seg ? rdata[beam].b : '0;
+        end
+        if (phase[read_phase(beam)+2]) begin
+          op_beam[set] <= BEAM_W'(beam);
+          op_a[set]    <= leave_filled && rdata[beam].seg == out_meta.seg ? rdata[beam].a : '0;
+          op_b[set]    <= leave_filled && rdata[beam].seg == out_meta.seg ? rdata[beam].b : '0;
+        end
+        if (phase[read_phase(beam)+3]) begin
+          op_beam[set]    <= BEAM_W'(beam);
+          op_a[set]       <= in_take ? in_a[beam] : '0;
+          op_b[set]       <= in_take ? in_b[beam] : '0;
+          op_load[set]    <= out_meta.start;
+          op_restart[set] <= in_restart;
+        end
+      end
+    end
+  end
+
+  // Products, one multiplier set per two beams
+  op_e                      prod_kind   [SETS];
+  logic        [BEAM_W-1:0] prod_beam   [SETS];
+  logic signed [PROD_W-1:0] prod_ab     [SETS];
+  logic signed [PROD_W-1:0] prod_aa     [SETS];
+  logic signed [PROD_W-1:0] prod_bb     [SETS];
+  logic                     prod_load   [SETS];
+  logic                     prod_restart[SETS];
+  logic signed [  PROD_W:0] diff_ab     [SETS];
+  logic signed [  PROD_W:0] diff_aa     [SETS];
+  logic signed [  PROD_W:0] diff_bb     [SETS];
+
+  for (genvar set = 0; set < SETS; set++) begin : g_product
+    op_e               mul_kind;
+    logic [BEAM_W-1:0] mul_beam;
+    logic              mul_load;
+    logic              mul_restart;
+
+    kdb_split_mul #(
+        .A_W(AB_W),
+        .B_W(AB_W)
+    ) u_ab (
+        .clk(clk),
+        .a_i(op_a[set]),
+        .b_i(op_b[set]),
+        .p_o(prod_ab[set])
+    );
+
+    kdb_split_mul #(
+        .A_W(AB_W),
+        .B_W(AB_W)
+    ) u_aa (
+        .clk(clk),
+        .a_i(op_a[set]),
+        .b_i(op_a[set]),
+        .p_o(prod_aa[set])
+    );
+
+    kdb_split_mul #(
+        .A_W(AB_W),
+        .B_W(AB_W)
+    ) u_bb (
+        .clk(clk),
+        .a_i(op_b[set]),
+        .b_i(op_b[set]),
+        .p_o(prod_bb[set])
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mul_kind       <= OP_NONE;
+        prod_kind[set] <= OP_NONE;
+      end else begin
+        mul_kind       <= op_kind[set];
+        prod_kind[set] <= mul_kind;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      mul_beam          <= op_beam[set];
+      mul_load          <= op_load[set];
+      mul_restart       <= op_restart[set];
+      prod_beam[set]    <= mul_beam;
+      prod_load[set]    <= mul_load;
+      prod_restart[set] <= mul_restart;
+    end
+
+    // Entering minus leaving products
+    always_ff @(posedge clk) begin
+      if (prod_kind[set] == OP_ENTER) begin
+        diff_ab[set] <= (PROD_W + 1)'(prod_ab[set]);
+        diff_aa[set] <= (PROD_W + 1)'(prod_aa[set]);
+        diff_bb[set] <= (PROD_W + 1)'(prod_bb[set]);
+      end else if (prod_kind[set] == OP_LEAVE) begin
+        diff_ab[set] <= diff_ab[set] - (PROD_W + 1)'(prod_ab[set]);
+        diff_aa[set] <= diff_aa[set] - (PROD_W + 1)'(prod_aa[set]);
+        diff_bb[set] <= diff_bb[set] - (PROD_W + 1)'(prod_bb[set]);
+      end
+    end
+  end
+
+  // Window sums of the output sample and the head of the newest segment. The
+  // head is summed as the segment arrives, because its first output needs
+  // W/2 samples at once and they all arrive within the 16-tick delay.
+  logic signed [WINDOW_W-1:0] sum_ab [BEAMS];
+  logic signed [WINDOW_W-1:0] sum_aa [BEAMS];
+  logic signed [WINDOW_W-1:0] sum_bb [BEAMS];
+  logic signed [WINDOW_W-1:0] next_ab[BEAMS];
+  logic signed [WINDOW_W-1:0] next_aa[BEAMS];
+  logic signed [WINDOW_W-1:0] next_bb[BEAMS];
+
+  for (genvar beam = 0; beam < BEAMS; beam++) begin : g_window
+    localparam int SET = beam % 2;
+
+    logic update;
+
+    assign update = prod_kind[SET] == OP_NEXT && prod_beam[SET] == BEAM_W'(beam);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sum_ab[beam]  <= '0;
+        sum_aa[beam]  <= '0;
+        sum_bb[beam]  <= '0;
+        next_ab[beam] <= '0;
+        next_aa[beam] <= '0;
+        next_bb[beam] <= '0;
+      end else if (update) begin
+        if (prod_load[SET]) begin
+          sum_ab[beam] <= next_ab[beam];
+          sum_aa[beam] <= next_aa[beam];
+          sum_bb[beam] <= next_bb[beam];
+        end else begin
+          sum_ab[beam] <= sum_ab[beam] + WINDOW_W'(diff_ab[SET]);
+          sum_aa[beam] <= sum_aa[beam] + WINDOW_W'(diff_aa[SET]);
+          sum_bb[beam] <= sum_bb[beam] + WINDOW_W'(diff_bb[SET]);
+        end
+        if (prod_restart[SET]) begin
+          next_ab[beam] <= WINDOW_W'(prod_ab[SET]);
+          next_aa[beam] <= WINDOW_W'(prod_aa[SET]);
+          next_bb[beam] <= WINDOW_W'(prod_bb[SET]);
+        end else begin
+          next_ab[beam] <= next_ab[beam] + WINDOW_W'(prod_ab[SET]);
+          next_aa[beam] <= next_aa[beam] + WINDOW_W'(prod_aa[SET]);
+          next_bb[beam] <= next_bb[beam] + WINDOW_W'(prod_bb[SET]);
+        end
+      end
+    end
+  end
+
+  // Hold the output context while the beams are weighed
+  kdb_out_tag_t                context_tag;
+  logic                        context_sample;
+  logic                        context_weigh;
+  logic         [WEIGHT_W-1:0] context_eps;
+  logic         [   SUM_W-1:0] context_main   [BEAMS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_tag    <= '0;
+      context_sample <= 1'b0;
+      context_weigh <= 1'b0;
+      context_eps   <= '0;
+    end else if (phase[CONTEXT_PHASE]) begin
+      context_tag    <= out_meta.tag;
+      context_sample <= out_meta.sample;
+      context_weigh <= out_weigh;
+      context_eps   <= out_eps;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase[CONTEXT_PHASE]) begin
+      context_main <= out_main;
+    end
+  end
+
+  // Issue one beam per cycle to the weight pipeline
+  logic                       weigh_valid;
+  logic        [  BEAM_W-1:0] weigh_beam;
+  logic signed [WINDOW_W-1:0] weigh_ab;
+  logic        [WINDOW_W-1:0] weigh_aa;
+  logic        [WINDOW_W-1:0] weigh_bb;
+  logic        [   SUM_W-1:0] weigh_main;
+
+  always_comb begin
+    weigh_valid = 1'b0;
+    weigh_beam  = '0;
+    for (int beam = 0; beam < BEAMS; beam++) begin
+      if (phase[ready_phase(beam)]) begin
+        weigh_valid = 1'b1;
+        weigh_beam  = BEAM_W'(beam);
+      end
+    end
+    weigh_ab   = sum_ab[weigh_beam];
+    weigh_aa   = sum_aa[weigh_beam];
+    weigh_bb   = sum_bb[weigh_beam];
+    weigh_main = context_main[weigh_beam];
+  end
+
+  logic                      result_valid;
+  logic         [BEAM_W-1:0] result_beam;
+  logic                      result_last;
+  kdb_out_tag_t              result_tag;
+  logic         [ SUM_W-1:0] result_main;
+
+  kdb_coh_weight #(
+      .WINDOW_W(WINDOW_W)
+  ) u_weight (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid_i (weigh_valid),
+      .beam_i  (weigh_beam),
+      .last_i  (weigh_beam == BEAM_W'(BEAMS - 1)),
+      .tag_i   (context_tag),
+      .ab_i    (weigh_ab),
+      .aa_i    (weigh_aa),
+      .bb_i    (weigh_bb),
+      .main_i  (weigh_main),
+      .eps_i   (context_eps),
+      .weigh_i (context_weigh),
+      .sample_i(context_sample),
+      .valid_o (result_valid),
+      .beam_o  (result_beam),
+      .last_o  (result_last),
+      .tag_o   (result_tag),
+      .main_o  (result_main)
+  );
+
+  // Collect the beams of one tick
+  logic                     out_valid;
+  kdb_out_tag_t             out_tag;
+  logic         [SUM_W-1:0] out_weighted[BEAMS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      out_tag   <= '0;
+      for (int beam = 0; beam < BEAMS; beam++) begin
+        out_weighted[beam] <= '0;
+      end
+    end else begin
+      out_valid <= result_valid && result_last;
+      if (result_valid && result_last) begin
+        out_tag <= result_tag;
+      end
+      if (result_valid) begin
+        out_weighted[result_beam] <= result_main;
+      end
+    end
+  end
+
+  always_comb begin
+    wsum_o       = '0;
+    wsum_o.valid = out_valid;
+    wsum_o.tag   = out_tag;
+    for (int beam = 0; beam < BEAMS; beam++) begin
+      wsum_o.main[beam] = out_weighted[beam];
+    end
+  end
+
+  // Flag a clipped A or B sum
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_o <= '0;
+    end else begin
+      evt_o                     <= '0;
+      evt_o.flag[FLAG_SATURATE] <= sum_i.valid && has_sample && |{a_clipped, b_clipped};
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_tick_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_i.valid |-> !(|phase[MIN_PERIOD-1:1]))
+  else $error("sum ticks closer than %0d cycles", MIN_PERIOD);
+
+  a_schedule_fits :
+  assert property (@(posedge clk) ready_phase(
+      BEAMS - 1
+  ) < TICK_PHASES && CONTEXT_PHASE < MIN_PERIOD && CONTEXT_PHASE < ready_phase(
+      0
+  ))
+  else $error("coherence schedule does not fit");
+
+  // A line shorter than 16 samples would lose the head of its window
+  a_line_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sum_i.valid && new_segment && last_valid && !last_drop
+      |-> index_count >= INDEX_W'(HALF_MAX - 1))
+  else $error("line shorter than %0d samples", HALF_MAX);
+
+  a_window_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sum_i.valid && has_sample && enable_i && line_in.coh_en
+      |-> line_in.coh_window >= 6'd4 && line_in.coh_window <= 6'd32 && !line_in.coh_window[0])
+  else $error("coherence window %0d out of range", line_in.coh_window);
+
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$past(out_valid))
+  else $error("two weighted ticks in a row");
+`endif
+
+endmodule
