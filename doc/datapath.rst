@@ -30,10 +30,13 @@ Units
        staging, tap selection, zero substitution
    * - ``kdb_interp_apod``
      - 4-tap 16-phase filter, window lookup, main and dual-apodization terms
-   * - ``kdb_beam_sum``
+   * - ``kdb_beam_sum`` with ``kdb_adder_tree`` and ``kdb_cascade``
      - Three adder trees, beam accumulation, alignment delay, cascade
-   * - ``kdb_coherence``
-     - Window sums, reciprocal square root, weight
+   * - ``kdb_coherence`` with ``kdb_coh_weight``, ``kdb_rsqrt`` and
+       ``kdb_split_mul``
+     - Window sums, reciprocal square root, weight. Two multiplier sets are
+       shared over the beams within a period, so periods must be at least
+       eight cycles apart.
    * - ``kdb_baseband`` with ``kdb_nco_mixer``, ``kdb_cic``, ``kdb_fir``,
        ``kdb_out_fifo``
      - Gain, mixer, CIC, FIR, output FIFO and stream

@@ -511,9 +511,11 @@ Coherence weighting
 -------------------
 
 The terminal slice weights the main sum of each beam by the coherence of its
-A and B sums when the line's ``coh_en`` is 1. With a_k and b_k the A and B
-sums of output k of the line (zero for k outside 0 to N − 1) and W the
-line's window,
+A and B sums when the line's ``coh_en`` is 1. The A and B sums are first
+narrowed to 24 bits with saturation (``saturate``), which only acts on a
+faulty upstream because 256 terms of 16 bits always fit. With a_k and b_k
+the narrowed A and B sums of output k of the line (zero for k outside 0 to
+N − 1) and W the line's window,
 
   S_AB = Σ a_k·b_k, S_AA = Σ a_k², S_BB = Σ b_k², for k from n − W/2 to
   n + W/2 − 1.
@@ -527,9 +529,10 @@ shift when 2e_X < 14), so m_X lies in 2^14 to 2^16 − 1, and
   ρ = min(floor(t·q_BB / 2^25), 32768).
 
 The weight is ρ when ρ ≥ ε and ε otherwise, in Q1.15. With ``coh_en`` 0 the
-weight is 32768. The weighted main sum is sat32(rnd(M·weight, 15)). The main
-sum is delayed by a fixed 16 output samples whatever W is, so the latency
-does not depend on W.
+weight is 32768. The weighted main sum is rnd(M·weight, 15), which always
+fits 32 bits because the weight is at most one. The main sum is delayed by
+a fixed 16 periods whatever W is, so the latency does not depend on W. A
+period without an output sample carries a weighted sum of 0.
 
 Baseband
 --------

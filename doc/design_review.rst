@@ -1,0 +1,116 @@
+Design review
+=============
+
+The plan of the slice was reviewed before design work by reviewers who had
+only the requirements and the plan, and who worked concrete failing cases
+through it. A second reading of the plan added four cases. Every case below
+held for the plan and was fixed in the plan before the RTL was written. The
+last column names the test or run that covers the case and says whether it
+runs in CI today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A fixed hold-off of 512 samples wastes half the buffer. On a convex
+       probe (R = 60 mm, 256 elements at 0.3 mm, centre beam, F = 1, k = 8,
+       c = 1,400 m/s) the edge element turns on near n = 5,100 with
+       Δ = 683, above the window top of about 505, so it is clamped for the
+       whole line although the line's Δ range fits in 1,024 samples.
+     - critical
+     - The hold-off L is a static probe setting from 256 to 1,014 samples.
+       The float64 geometric model is unclamped, so a clamped context that
+       would otherwise be active counts as a miss.
+     - Delay generator testbench, convex R = 60 mm and ±45° phased cases
+       with a suitable L (``make test-delay``)
+   * - 2
+     - CIC integrators wrap, against "accumulators never wrap". A steady
+       input at 1/8 full scale on an 18-bit mixer output takes the third
+       integrator past 2^29 at sample 46 of every line.
+     - critical
+     - Integrators sized for the longest line (see case 10), with no-wrap
+       assertions. The NCO phase is specified as an angle modulo 2^32.
+     - Baseband unit test with 16,384 full-scale DC samples, assertions on
+       (``make test-baseband``)
+   * - 3
+     - Owed FIFO termination beats have no bound. At k = 8, R = 2, four
+       beams and back-to-back 256-sample lines with ``tready`` low, every
+       line after the FIFO fills owes four termination beats with no room.
+     - critical
+     - One pending termination bit per beam outside the FIFO macro, written
+       ahead of later beats when room appears. A line that starts while
+       terminations are owed is dropped whole and counted.
+     - Baseband unit overflow test and the top-level overflow test
+       (``make test-baseband``, ``make test-top``)
+   * - 4
+     - A valid-only cascade can add different lines. If slice 0's push of
+       line B is late, slice 0 continues line A while slices 1 to 3 start
+       B, and the terminal emits B unmarked with a quarter of its aperture
+       from A.
+     - major
+     - Cascade sideband of line tag, first-output flag and mark beside
+       valid. A disagreeing upstream is treated as zero and flagged, and
+       every slice ORs its errors into the mark.
+     - Summation chain unit test with a mismatching upstream
+       (``make test-sum``) and the four-slice top-level test with a
+       withheld descriptor (``make test-chain``)
+   * - 5
+     - An early retrigger starves the next line's setup. Line A is
+       triggered at sample 0 and line B at sample 30. A's constants hold
+       the shadow set until A's first output, leaving B too few cycles.
+     - major
+     - A line aborted under the minimum depth is dropped whole and its
+       context set goes to the new line, whose setup then has the whole
+       hold-off.
+     - Line sequencer unit test and top-level abort tests at 20 and 300
+       samples (``make test-control``, ``make test-top``)
+   * - 6
+     - The delay invariant has no solution at D = 0. With the beam origin
+       on an element, c = 0, D0 = 0 and E0 = −1, which breaks 0 ≤ E < 8D.
+     - minor
+     - E is signed and the invariant for D = 0 is E < 0. The shared
+       reciprocal is 0 at n = 0.
+     - Delay generator directed tests with c = 0 and c < 1/1024, invariant
+       assertions on (``make test-delay``)
+   * - 7
+     - A trigger that starts no line (empty queue or full line table) lets
+       the running line keep reading samples of the new transmit, unmarked,
+       also when the trigger comes exactly at the end of the line.
+     - major
+     - Every trigger closes the running line's sample range, and aborts it
+       if it is short of its depth, whether or not a new line starts.
+     - Line sequencer unit test of a trigger with an empty queue
+       (``make test-control``)
+   * - 8
+     - A line tag taken from the commit count modulo four never realigns.
+       After one slice misses one commit, its tag differs on every later
+       line, so half of the aperture is discarded until the chain is reset.
+     - major
+     - The tag is a line number that the host writes into each descriptor,
+       the same in every slice. ``CTRL.flush`` discards stale descriptors.
+     - Summation chain unit test with mismatching and matching tags
+       (``make test-sum``)
+   * - 9
+     - With a hold-off below 256 samples, a line aborted under the minimum
+       depth may already have sent output, and the new line's setup can
+       get fewer cycles than it needs.
+     - major
+     - The minimum hold-off is 256 samples, the minimum depth, so a line
+       short enough to be dropped has never started output and the next
+       setup always has at least 256 periods.
+     - Register test of the ``HOLDOFF`` range (``make test-control``)
+   * - 10
+     - The second CIC integrator is one bit too narrow. At k = 20 and a
+       20 MHz demodulation frequency the NCO increment is 0 modulo 2^32,
+       and a full-scale constant makes the second integrator reach
+       N(N + 1)/2 times the input, above 2^27 for N = 16,384.
+     - major
+     - Integrators of input width + 14, + 28 and + 40 bits.
+     - Baseband unit test of that case at depth 16,384 with no-wrap
+       assertions (``make test-baseband``)
