@@ -104,3 +104,14 @@ Table access
 Events
   Each unit drives the bits of ``kdb_evt_t`` that it owns with one-cycle
   pulses. The top level ORs them into the register file.
+
+FIR schedule
+------------
+
+The FIR is in transposed form with 16 multipliers. Each decimation instant
+gets a pass of 16 steps that adds the new input times every coefficient into
+the partial sums of the four beams and both rails. A line's last instant can
+follow the previous instant by one period (R = 2, k = 8, odd depth), so the
+last instant and a dropped line's turn take a one-step pass that only
+produces the output, and never delays the next line.
+

@@ -582,7 +582,10 @@ terminations are written ahead of any later beat as soon as there is room.
 A line whose first beat arrives while terminations are still owed is
 dropped whole, writes no beat and is counted in ``LINES_DROPPED``
 (``line_drop``). A dropped line (abort or late setup) writes one termination
-beat per active beam. Non-terminal slices keep ``m_axis_tvalid`` low.
+beat per active beam. If those beats find terminations still owed, the
+dropped line is itself dropped whole and counted. If they do not fit, they
+become owed like any other termination, which alone does not set
+``fifo_full``. Non-terminal slices keep ``m_axis_tvalid`` low.
 
 ``LINES_OUT`` counts lines whose every beam ended with a ``tlast`` beat
 written to the FIFO, termination beats included, and ``LINES_MARKED`` those
