@@ -191,8 +191,9 @@ For every line the slice computes 256 context constants (one per channel and
 beam) from the descriptor and the element table. A line's setup starts when
 the line is committed and a context set is free. There are two sets. A line
 holds its set from the start of its setup until its last output period. The
-duration of the last completed setup is readable in ``SETUP_CYCLES`` and is
-under 700 cycles. If a line's setup has not finished at its first output
+duration of the last completed setup is readable in ``SETUP_CYCLES``, as the
+number of cycles from the cycle in which the setup starts to the cycle in
+which its last context is written, and is under 700 cycles. If a line's setup has not finished at its first output
 period, the line is dropped (flag ``setup_late``). A setup in progress for a
 line that is dropped is abandoned and restarts for the line that takes its set.
 
@@ -383,7 +384,10 @@ beam fields:
      - b < ``beams``
      -
 
-All products are exact before the one rounding shown.
+All products are exact before the one rounding shown. A constant that does
+not fit its field saturates (a and α to 34 bits, β to 19, λ to 26, c to 48
+unsigned and D0 to 20). This only happens with geometry far outside the
+register ranges.
 
 Delay tracking
 ~~~~~~~~~~~~~~
