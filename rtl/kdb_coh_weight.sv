@@ -26,6 +26,7 @@ module kdb_coh_weight
     output logic         [     SUM_W-1:0] main_o
 );
 
+  localparam int MUL_STAGES = 4;
   localparam int M_W = 16;
   localparam int Q_W = 25;
   localparam int EXP_W = 5;
@@ -33,6 +34,8 @@ module kdb_coh_weight
   localparam int HIGH_W = WINDOW_W - 26;
   localparam int LOW_W = 26;
   localparam int PRODUCT_W = WINDOW_W + Q_W + 1;
+  localparam int PART_W = Q_W + HIGH_W + 1;
+  localparam int UPPER_W = PRODUCT_W - 2 * LOW_W;
   localparam int T_W = 19;
   localparam int RHO_W = 18;
   localparam int SCALED_W = SUM_W + WEIGHT_W + 1;
@@ -177,15 +180,12 @@ module kdb_coh_weight
       .side_o (unused_bb_side)
   );
 
-  // Multiply S_AB by q_AA in two halves, each in two stages
-  logic signed [ Q_W+HIGH_W:0] high_product;
-  logic signed [Q_W+LOW_W+1:0] low_product;
-  logic                        valid_t0;
-  item_t                       item_t0;
-  logic        [      Q_W-1:0] bb_q_t0;
-  logic                        valid_t1;
-  item_t                       item_t1;
-  logic        [      Q_W-1:0] bb_q_t1;
+  // Multiply S_AB by q_AA in two halves
+  logic signed [  PART_W-1:0] high_product;
+  logic signed [  PART_W-1:0] low_product;
+  logic        [MUL_STAGES:1] valid_tmul;
+  item_t                      item_tmul    [1:MUL_STAGES];
+  logic        [     Q_W-1:0] bb_q_tmul    [1:MUL_STAGES];
 
   kdb_split_mul #(
       .A_W(Q_W + 1),
@@ -209,21 +209,29 @@ module kdb_coh_weight
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_t0 <= 1'b0;
-      valid_t1 <= 1'b0;
+      valid_tmul <= '0;
     end else begin
-      valid_t0 <= root_valid;
-      valid_t1 <= valid_t0;
+      valid_tmul <= {valid_tmul[MUL_STAGES-1:1], root_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    item_t0 <= root_item;
-    bb_q_t0 <= bb_q;
-    item_t1 <= item_t0;
-    bb_q_t1 <= bb_q_t0;
+    item_tmul[1] <= root_item;
+    bb_q_tmul[1] <= bb_q;
+    for (int stage = 2; stage <= MUL_STAGES; stage++) begin
+      item_tmul[stage] <= item_tmul[stage-1];
+      bb_q_tmul[stage] <= bb_q_tmul[stage-1];
+    end
   end
 
+  // Add the shifted halves, the middle part first with its carry
+  logic                        valid_u1;
+  item_t                       item_u1;
+  logic        [      Q_W-1:0] bb_q_u1;
+  logic        [      LOW_W:0] middle_u1;
+  logic        [    LOW_W-1:0] bottom_u1;
+  logic        [  UPPER_W-1:0] upper_u1;
+  logic                        low_sign_u1;
   logic                        valid_t2;
   item_t                       item_t2;
   logic        [      Q_W-1:0] bb_q_t2;
@@ -231,16 +239,26 @@ module kdb_coh_weight
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_u1 <= 1'b0;
       valid_t2 <= 1'b0;
     end else begin
-      valid_t2 <= valid_t1;
+      valid_u1 <= valid_tmul[MUL_STAGES];
+      valid_t2 <= valid_u1;
     end
   end
 
   always_ff @(posedge clk) begin
-    item_t2    <= item_t1;
-    bb_q_t2    <= bb_q_t1;
-    product_t2 <= (PRODUCT_W'(high_product) <<< LOW_W) + PRODUCT_W'(low_product);
+    item_u1 <= item_tmul[MUL_STAGES];
+    bb_q_u1 <= bb_q_tmul[MUL_STAGES];
+    middle_u1 <= (LOW_W + 1)'(high_product[LOW_W-1:0]) + (LOW_W + 1)'(low_product[2*LOW_W-1:LOW_W]);
+    bottom_u1 <= low_product[LOW_W-1:0];
+    upper_u1 <= high_product[PART_W-1:LOW_W];
+    low_sign_u1 <= low_product[PART_W-1];
+    item_t2 <= item_u1;
+    bb_q_t2 <= bb_q_u1;
+    product_t2 <= {
+      upper_u1 - UPPER_W'(low_sign_u1) + UPPER_W'(middle_u1[LOW_W]), middle_u1[LOW_W-1:0], bottom_u1
+    };
   end
 
   // t = floor(S_AB * q_AA / 2^(e_AA + e_BB + 8))
@@ -270,13 +288,11 @@ module kdb_coh_weight
   end
 
   // rho = min(floor(t * q_BB / 2^25), 32768)
-  logic                    valid_p0;
-  logic                    valid_p1;
+  logic        [MUL_STAGES:1] valid_p;
   /* verilator lint_off UNUSEDSIGNAL */
-  item_t                   item_p0;
-  item_t                   item_p1;
+  item_t                      item_p      [1:MUL_STAGES];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [T_W+Q_W:0] rho_product;
+  logic signed [   T_W+Q_W:0] rho_product;
 
   kdb_split_mul #(
       .A_W(T_W),
@@ -290,17 +306,17 @@ module kdb_coh_weight
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_p0 <= 1'b0;
-      valid_p1 <= 1'b0;
+      valid_p <= '0;
     end else begin
-      valid_p0 <= valid_t3;
-      valid_p1 <= valid_p0;
+      valid_p <= {valid_p[MUL_STAGES-1:1], valid_t3};
     end
   end
 
   always_ff @(posedge clk) begin
-    item_p0 <= item_t3;
-    item_p1 <= item_p0;
+    item_p[1] <= item_t3;
+    for (int stage = 2; stage <= MUL_STAGES; stage++) begin
+      item_p[stage] <= item_p[stage-1];
+    end
   end
 
   // Pick the weight
@@ -317,16 +333,16 @@ module kdb_coh_weight
   assign rho = RHO_W'(rho_product >>> 25);
 
   always_comb begin
-    if (!item_p1.weigh) begin
+    if (!item_p[MUL_STAGES].weigh) begin
       weight = WEIGHT_W'(WEIGHT_ONE);
-    end else if (item_p1.zero) begin
-      weight = item_p1.eps;
+    end else if (item_p[MUL_STAGES].zero) begin
+      weight = item_p[MUL_STAGES].eps;
     end else if (rho >= RHO_W'(WEIGHT_ONE)) begin
-      weight = item_p1.eps > WEIGHT_W'(WEIGHT_ONE) ? item_p1.eps : WEIGHT_W'(WEIGHT_ONE);
-    end else if (rho >= $signed({2'b00, item_p1.eps})) begin
+      weight = item_p[MUL_STAGES].eps > WEIGHT_W'(WEIGHT_ONE) ? item_p[MUL_STAGES].eps : WEIGHT_W'(WEIGHT_ONE);
+    end else if (rho >= $signed({2'b00, item_p[MUL_STAGES].eps})) begin
       weight = WEIGHT_W'(rho);
     end else begin
-      weight = item_p1.eps;
+      weight = item_p[MUL_STAGES].eps;
     end
   end
 
@@ -334,31 +350,26 @@ module kdb_coh_weight
     if (!rst_n) begin
       valid_p2 <= 1'b0;
     end else begin
-      valid_p2 <= valid_p1;
+      valid_p2 <= valid_p[MUL_STAGES];
     end
   end
 
   always_ff @(posedge clk) begin
-    beam_p2   <= item_p1.beam;
-    last_p2   <= item_p1.last;
-    tag_p2    <= item_p1.tag;
-    main_p2   <= item_p1.main;
-    sample_p2 <= item_p1.sample;
+    beam_p2   <= item_p[MUL_STAGES].beam;
+    last_p2   <= item_p[MUL_STAGES].last;
+    tag_p2    <= item_p[MUL_STAGES].tag;
+    main_p2   <= item_p[MUL_STAGES].main;
+    sample_p2 <= item_p[MUL_STAGES].sample;
     weight_p2 <= weight;
   end
 
   // Weighted main sum, sat32(rnd(M * weight, 15))
-  logic                          valid_m0;
-  logic         [BEAM_IDX_W-1:0] beam_m0;
-  logic                          last_m0;
-  kdb_out_tag_t                  tag_m0;
-  logic                          sample_m0;
-  logic                          valid_m1;
-  logic         [BEAM_IDX_W-1:0] beam_m1;
-  logic                          last_m1;
-  kdb_out_tag_t                  tag_m1;
-  logic                          sample_m1;
-  logic signed  [  SCALED_W-1:0] scaled_m1;
+  logic         [  MUL_STAGES:1] valid_m;
+  logic         [BEAM_IDX_W-1:0] beam_m   [1:MUL_STAGES];
+  logic         [  MUL_STAGES:1] last_m;
+  kdb_out_tag_t                  tag_m    [1:MUL_STAGES];
+  logic         [  MUL_STAGES:1] sample_m;
+  logic signed  [  SCALED_W-1:0] scaled;
   logic signed  [  SCALED_W-1:0] rounded;
 
   kdb_split_mul #(
@@ -368,48 +379,48 @@ module kdb_coh_weight
       .clk(clk),
       .a_i($signed({1'b0, weight_p2})),
       .b_i(main_p2),
-      .p_o(scaled_m1)
+      .p_o(scaled)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_m0 <= 1'b0;
-      valid_m1 <= 1'b0;
+      valid_m <= '0;
     end else begin
-      valid_m0 <= valid_p2;
-      valid_m1 <= valid_m0;
+      valid_m <= {valid_m[MUL_STAGES-1:1], valid_p2};
     end
   end
 
   always_ff @(posedge clk) begin
-    beam_m0   <= beam_p2;
-    last_m0   <= last_p2;
-    tag_m0    <= tag_p2;
-    sample_m0 <= sample_p2;
-    beam_m1   <= beam_m0;
-    last_m1   <= last_m0;
-    tag_m1    <= tag_m0;
-    sample_m1 <= sample_m0;
+    beam_m[1]   <= beam_p2;
+    last_m[1]   <= last_p2;
+    tag_m[1]    <= tag_p2;
+    sample_m[1] <= sample_p2;
+    for (int stage = 2; stage <= MUL_STAGES; stage++) begin
+      beam_m[stage]   <= beam_m[stage-1];
+      last_m[stage]   <= last_m[stage-1];
+      tag_m[stage]    <= tag_m[stage-1];
+      sample_m[stage] <= sample_m[stage-1];
+    end
   end
 
   // A weight of at most one cannot grow the sum, so the narrowing to 32 bits
   // needs no saturation. The eps field is limited to 32768 at the push.
-  assign rounded = (scaled_m1 + SCALED_W'(1 << 14)) >>> 15;
+  assign rounded = (scaled + SCALED_W'(1 << 14)) >>> 15;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_o <= 1'b0;
     end else begin
-      valid_o <= valid_m1;
+      valid_o <= valid_m[MUL_STAGES];
     end
   end
 
   // A tick without a sample carries zero
   always_ff @(posedge clk) begin
-    beam_o <= beam_m1;
-    last_o <= last_m1;
-    tag_o  <= tag_m1;
-    main_o <= sample_m1 ? SUM_W'(rounded) : '0;
+    beam_o <= beam_m[MUL_STAGES];
+    last_o <= last_m[MUL_STAGES];
+    tag_o  <= tag_m[MUL_STAGES];
+    main_o <= sample_m[MUL_STAGES] ? SUM_W'(rounded) : '0;
   end
 
 `ifndef SYNTHESIS
@@ -419,7 +430,7 @@ module kdb_coh_weight
 
   a_main_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_m1 && sample_m1 |-> rounded == SCALED_W'(signed'(SUM_W'(rounded))))
+      valid_m[MUL_STAGES] && sample_m[MUL_STAGES] |-> rounded == SCALED_W'(signed'(SUM_W'(rounded))))
   else $error("weighted main sum out of range");
 
   a_roots_aligned :
@@ -434,7 +445,7 @@ module kdb_coh_weight
 
   a_rho_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p1 && item_p1.sample && !item_p1.zero |-> (rho_product >>> 25) == (T_W + Q_W + 1)'(rho))
+      valid_p[MUL_STAGES] && item_p[MUL_STAGES].sample && !item_p[MUL_STAGES].zero |-> (rho_product >>> 25) == (T_W + Q_W + 1)'(rho))
   else $error("coherence rho out of range");
 `endif
 

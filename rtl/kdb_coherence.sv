@@ -28,11 +28,19 @@ module kdb_coherence
   localparam int HISTORY = CENTER + HALF_MAX + 1;
   localparam int HIST_AW = $clog2(HISTORY);
   localparam int SETS = (BEAMS > 1) ? 2 : 1;
-  localparam int TICK_PHASES = 13;
-  localparam int CONTEXT_PHASE = 6;
+  localparam int MUL_STAGES = 4;
+  localparam int TERMS = 3;
+  localparam int TERM_AB = 0;
+  localparam int TERM_AA = 1;
+  localparam int TERM_BB = 2;
+  localparam int LOW_W = WINDOW_W / 2;
+  localparam int HIGH_W = WINDOW_W - LOW_W;
+  localparam int TICK_PHASES = 16;
+  localparam int CONTEXT_PHASE = 8;
 
   // Schedule within a tick: each beam reads its history twice and writes it
-  // once, and two beams share a multiplier set, three products per beam.
+  // once, and two beams share a multiplier set, three products per beam. The
+  // window sums are ready after the multiplier and both halves of the add.
   function automatic int read_phase(int beam);
     return 1 + 3 * (beam / 2) + (beam % 2);
   endfunction
@@ -42,7 +50,7 @@ module kdb_coherence
   endfunction
 
   function automatic int ready_phase(int beam);
-    return read_phase(beam) + 7;
+    return read_phase(beam) + 6 + MUL_STAGES;
   endfunction
 
   typedef enum logic [1:0] {
@@ -349,20 +357,15 @@ module kdb_coherence
   // Products, one multiplier set per two beams
   op_e                      prod_kind   [SETS];
   logic        [BEAM_W-1:0] prod_beam   [SETS];
-  logic signed [PROD_W-1:0] prod_ab     [SETS];
-  logic signed [PROD_W-1:0] prod_aa     [SETS];
-  logic signed [PROD_W-1:0] prod_bb     [SETS];
+  logic signed [PROD_W-1:0] prod        [SETS] [TERMS];
   logic                     prod_load   [SETS];
   logic                     prod_restart[SETS];
-  logic signed [  PROD_W:0] diff_ab     [SETS];
-  logic signed [  PROD_W:0] diff_aa     [SETS];
-  logic signed [  PROD_W:0] diff_bb     [SETS];
 
   for (genvar set = 0; set < SETS; set++) begin : g_product
-    op_e               mul_kind;
-    logic [BEAM_W-1:0] mul_beam;
-    logic              mul_load;
-    logic              mul_restart;
+    op_e               mul_kind   [1:MUL_STAGES-1];
+    logic [BEAM_W-1:0] mul_beam   [1:MUL_STAGES-1];
+    logic              mul_load   [1:MUL_STAGES-1];
+    logic              mul_restart[1:MUL_STAGES-1];
 
     kdb_split_mul #(
         .A_W(AB_W),
@@ -371,7 +374,7 @@ module kdb_coherence
         .clk(clk),
         .a_i(op_a[set]),
         .b_i(op_b[set]),
-        .p_o(prod_ab[set])
+        .p_o(prod[set][TERM_AB])
     );
 
     kdb_split_mul #(
@@ -381,7 +384,7 @@ module kdb_coherence
         .clk(clk),
         .a_i(op_a[set]),
         .b_i(op_a[set]),
-        .p_o(prod_aa[set])
+        .p_o(prod[set][TERM_AA])
     );
 
     kdb_split_mul #(
@@ -391,91 +394,154 @@ module kdb_coherence
         .clk(clk),
         .a_i(op_b[set]),
         .b_i(op_b[set]),
-        .p_o(prod_bb[set])
+        .p_o(prod[set][TERM_BB])
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        mul_kind       <= OP_NONE;
+        for (int stage = 1; stage < MUL_STAGES; stage++) begin
+          mul_kind[stage] <= OP_NONE;
+        end
         prod_kind[set] <= OP_NONE;
       end else begin
-        mul_kind       <= op_kind[set];
-        prod_kind[set] <= mul_kind;
+        mul_kind[1] <= op_kind[set];
+        for (int stage = 2; stage < MUL_STAGES; stage++) begin
+          mul_kind[stage] <= mul_kind[stage-1];
+        end
+        prod_kind[set] <= mul_kind[MUL_STAGES-1];
       end
     end
 
     always_ff @(posedge clk) begin
-      mul_beam          <= op_beam[set];
-      mul_load          <= op_load[set];
-      mul_restart       <= op_restart[set];
-      prod_beam[set]    <= mul_beam;
-      prod_load[set]    <= mul_load;
-      prod_restart[set] <= mul_restart;
+      mul_beam[1]    <= op_beam[set];
+      mul_load[1]    <= op_load[set];
+      mul_restart[1] <= op_restart[set];
+      for (int stage = 2; stage < MUL_STAGES; stage++) begin
+        mul_beam[stage]    <= mul_beam[stage-1];
+        mul_load[stage]    <= mul_load[stage-1];
+        mul_restart[stage] <= mul_restart[stage-1];
+      end
+      prod_beam[set]    <= mul_beam[MUL_STAGES-1];
+      prod_load[set]    <= mul_load[MUL_STAGES-1];
+      prod_restart[set] <= mul_restart[MUL_STAGES-1];
+    end
+  end
+
+  // Addends of the window sums, a leaving product negated. The low halves
+  // add in the product's cycle, the high halves one cycle later with the
+  // registered carry.
+  logic [ LOW_W-1:0] addend_low  [SETS] [TERMS];
+  logic              carry_in    [SETS];
+  op_e               high_kind   [SETS];
+  logic [BEAM_W-1:0] high_beam   [SETS];
+  logic              high_load   [SETS];
+  logic              high_restart[SETS];
+  logic [HIGH_W-1:0] addend_high [SETS] [TERMS];
+
+  for (genvar set = 0; set < SETS; set++) begin : g_addend
+    logic [WINDOW_W-1:0] addend[TERMS];
+
+    for (genvar term = 0; term < TERMS; term++) begin : g_term
+      assign addend[term] = prod_kind[set] == OP_LEAVE ? ~WINDOW_W'(prod[set][term])
+                                                        : WINDOW_W'(prod[set][term]);
+      assign addend_low[set][term] = addend[term][LOW_W-1:0];
     end
 
-    // Entering minus leaving products
+    assign carry_in[set] = prod_kind[set] == OP_LEAVE;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        high_kind[set] <= OP_NONE;
+      end else begin
+        high_kind[set] <= prod_kind[set];
+      end
+    end
+
     always_ff @(posedge clk) begin
-      if (prod_kind[set] == OP_ENTER) begin
-        diff_ab[set] <= (PROD_W + 1)'(prod_ab[set]);
-        diff_aa[set] <= (PROD_W + 1)'(prod_aa[set]);
-        diff_bb[set] <= (PROD_W + 1)'(prod_bb[set]);
-      end else if (prod_kind[set] == OP_LEAVE) begin
-        diff_ab[set] <= diff_ab[set] - (PROD_W + 1)'(prod_ab[set]);
-        diff_aa[set] <= diff_aa[set] - (PROD_W + 1)'(prod_aa[set]);
-        diff_bb[set] <= diff_bb[set] - (PROD_W + 1)'(prod_bb[set]);
+      high_beam[set]    <= prod_beam[set];
+      high_load[set]    <= prod_load[set];
+      high_restart[set] <= prod_restart[set];
+      for (int term = 0; term < TERMS; term++) begin
+        addend_high[set][term] <= addend[term][WINDOW_W-1:LOW_W];
       end
     end
   end
 
   // Window sums of the output sample and the head of the newest segment. The
   // head is summed as the segment arrives, because its first output needs
-  // W/2 samples at once and they all arrive within the 16-tick delay.
-  logic signed [WINDOW_W-1:0] sum_ab [BEAMS];
-  logic signed [WINDOW_W-1:0] sum_aa [BEAMS];
-  logic signed [WINDOW_W-1:0] sum_bb [BEAMS];
-  logic signed [WINDOW_W-1:0] next_ab[BEAMS];
-  logic signed [WINDOW_W-1:0] next_aa[BEAMS];
-  logic signed [WINDOW_W-1:0] next_bb[BEAMS];
+  // W/2 samples at once and they all arrive within the 16-tick delay. The
+  // window sum takes the entering and leaving products in turn and is
+  // replaced by the head sum when a segment starts.
+  logic [ LOW_W-1:0] sum_low  [BEAMS][TERMS];
+  logic [HIGH_W-1:0] sum_high [BEAMS][TERMS];
+  logic [ LOW_W-1:0] next_low [BEAMS][TERMS];
+  logic [HIGH_W-1:0] next_high[BEAMS][TERMS];
 
   for (genvar beam = 0; beam < BEAMS; beam++) begin : g_window
     localparam int SET = beam % 2;
 
-    logic update;
+    logic             low_update;
+    logic             high_update;
+    logic [TERMS-1:0] sum_carry;
+    logic [TERMS-1:0] next_carry;
 
-    assign update = prod_kind[SET] == OP_NEXT && prod_beam[SET] == BEAM_W'(beam);
+    assign low_update  = prod_kind[SET] != OP_NONE && prod_beam[SET] == BEAM_W'(beam);
+    assign high_update = high_kind[SET] != OP_NONE && high_beam[SET] == BEAM_W'(beam);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        sum_ab[beam]  <= '0;
-        sum_aa[beam]  <= '0;
-        sum_bb[beam]  <= '0;
-        next_ab[beam] <= '0;
-        next_aa[beam] <= '0;
-        next_bb[beam] <= '0;
-      end else if (update) begin
-        if (prod_load[SET]) begin
-          sum_ab[beam] <= next_ab[beam];
-          sum_aa[beam] <= next_aa[beam];
-          sum_bb[beam] <= next_bb[beam];
-        end else begin
-          sum_ab[beam] <= sum_ab[beam] + WINDOW_W'(diff_ab[SET]);
-          sum_aa[beam] <= sum_aa[beam] + WINDOW_W'(diff_aa[SET]);
-          sum_bb[beam] <= sum_bb[beam] + WINDOW_W'(diff_bb[SET]);
+        for (int term = 0; term < TERMS; term++) begin
+          sum_low[beam][term]   <= '0;
+          sum_high[beam][term]  <= '0;
+          next_low[beam][term]  <= '0;
+          next_high[beam][term] <= '0;
         end
-        if (prod_restart[SET]) begin
-          next_ab[beam] <= WINDOW_W'(prod_ab[SET]);
-          next_aa[beam] <= WINDOW_W'(prod_aa[SET]);
-          next_bb[beam] <= WINDOW_W'(prod_bb[SET]);
-        end else begin
-          next_ab[beam] <= next_ab[beam] + WINDOW_W'(prod_ab[SET]);
-          next_aa[beam] <= next_aa[beam] + WINDOW_W'(prod_aa[SET]);
-          next_bb[beam] <= next_bb[beam] + WINDOW_W'(prod_bb[SET]);
+        sum_carry  <= '0;
+        next_carry <= '0;
+      end else begin
+        if (low_update) begin
+          for (int term = 0; term < TERMS; term++) begin
+            if (prod_kind[SET] != OP_NEXT) begin
+              {sum_carry[term], sum_low[beam][term]} <= (LOW_W + 1)'(sum_low[beam][term])
+                  + (LOW_W + 1)'(addend_low[SET][term]) + (LOW_W + 1)'(carry_in[SET]);
+            end else begin
+              if (prod_load[SET]) begin
+                sum_low[beam][term] <= next_low[beam][term];
+              end
+              if (prod_restart[SET]) begin
+                {next_carry[term], next_low[beam][term]} <= {1'b0, addend_low[SET][term]};
+              end else begin
+                {next_carry[term], next_low[beam][term]} <= (LOW_W + 1)'(next_low[beam][term])
+                    + (LOW_W + 1)'(addend_low[SET][term]);
+              end
+            end
+          end
+        end
+        if (high_update) begin
+          for (int term = 0; term < TERMS; term++) begin
+            if (high_kind[SET] != OP_NEXT) begin
+              sum_high[beam][term] <= sum_high[beam][term] + addend_high[SET][term]
+                  + HIGH_W'(sum_carry[term]);
+            end else begin
+              if (high_load[SET]) begin
+                sum_high[beam][term] <= next_high[beam][term];
+              end
+              if (high_restart[SET]) begin
+                next_high[beam][term] <= addend_high[SET][term];
+              end else begin
+                next_high[beam][term] <= next_high[beam][term] + addend_high[SET][term]
+                    + HIGH_W'(next_carry[term]);
+              end
+            end
+          end
         end
       end
     end
   end
 
-  // Hold the output context while the beams are weighed
+  // Hold the output context while the beams are weighed. The capture may
+  // fall in the cycle of the next tick, which updates the output sample only
+  // at the end of that cycle.
   kdb_out_tag_t                context_tag;
   logic                        context_sample;
   logic                        context_weigh;
@@ -519,9 +585,9 @@ module kdb_coherence
         weigh_beam  = BEAM_W'(beam);
       end
     end
-    weigh_ab   = sum_ab[weigh_beam];
-    weigh_aa   = sum_aa[weigh_beam];
-    weigh_bb   = sum_bb[weigh_beam];
+    weigh_ab   = {sum_high[weigh_beam][TERM_AB], sum_low[weigh_beam][TERM_AB]};
+    weigh_aa   = {sum_high[weigh_beam][TERM_AA], sum_low[weigh_beam][TERM_AA]};
+    weigh_bb   = {sum_high[weigh_beam][TERM_BB], sum_low[weigh_beam][TERM_BB]};
     weigh_main = context_main[weigh_beam];
   end
 
@@ -604,9 +670,11 @@ module kdb_coherence
   a_schedule_fits :
   assert property (@(posedge clk) ready_phase(
       BEAMS - 1
-  ) < TICK_PHASES && CONTEXT_PHASE < MIN_PERIOD && CONTEXT_PHASE < ready_phase(
+  ) < TICK_PHASES && CONTEXT_PHASE <= MIN_PERIOD && CONTEXT_PHASE < ready_phase(
       0
-  ))
+  ) && ready_phase(
+      BEAMS - 1
+  ) < CONTEXT_PHASE + MIN_PERIOD)
   else $error("coherence schedule does not fit");
 
   // A line shorter than 16 samples would lose the head of its window

@@ -15,7 +15,7 @@ module kdb_rsqrt #(
     output side_t           side_o
 );
 
-  localparam int STAGES = 18;
+  localparam int MUL_STAGES = 4;
   localparam int INDEX_SHIFT = 9;
   localparam int C0_W = 24;
   localparam int C1_W = 17;
@@ -26,7 +26,24 @@ module kdb_rsqrt #(
   localparam int CORRECTION_W = Y_W + RESIDUAL_W + 1;
   localparam int GAP_W = 41;
   localparam int PRODUCT_W = 64;
+  localparam int LOW_SHIFT = 25;
+  localparam int MIDDLE_W = 20;
+  localparam int UPPER_W = PRODUCT_W - LOW_SHIFT - MIDDLE_W;
   localparam logic [PRODUCT_W:0] TWO_62 = (PRODUCT_W + 1)'(1) << 62;
+
+  // Stage of each result, MUL_STAGES being the latency of kdb_split_mul
+  localparam int S_SEED = 3;
+  localparam int S_SQUARE = S_SEED + MUL_STAGES;
+  localparam int S_SCALED = S_SQUARE + MUL_STAGES;
+  localparam int S_RESIDUAL = S_SCALED + 1;
+  localparam int S_CORRECTION = S_RESIDUAL + MUL_STAGES;
+  localparam int S_Y1 = S_CORRECTION + 1;
+  localparam int S_SQUARE1 = S_Y1 + MUL_STAGES;
+  localparam int S_EXACT = S_SQUARE1 + MUL_STAGES;
+  localparam int S_MIDDLE = S_EXACT + 1;
+  localparam int S_PRODUCT = S_MIDDLE + 1;
+  localparam int S_COMPARE = S_PRODUCT + 1;
+  localparam int STAGES = S_COMPARE + 1;
 
   // Valid and side payload along the stages
   logic  [STAGES-1:0] valid;
@@ -75,8 +92,6 @@ module kdb_rsqrt #(
   logic [C1_W+INDEX_SHIFT-1:0] slope_s2;
   logic [            C0_W-1:0] c0_s2;
   logic [             M_W-1:0] m_s2;
-  logic [             Y_W-1:0] y0_s3;
-  logic [             M_W-1:0] m_s3;
 
   always_ff @(posedge clk) begin
     slope_s2 <= c1_s1 * offset_s1;
@@ -84,126 +99,93 @@ module kdb_rsqrt #(
     m_s2     <= m_s1;
   end
 
+  // Seed, m and the corrected root along the stages that read them
+  logic [Y_W-1:0] y0[S_SEED:S_CORRECTION];
+  logic [M_W-1:0] m[S_SEED:S_SQUARE1];
+
   always_ff @(posedge clk) begin
-    y0_s3 <= c0_s2 - Y_W'(slope_s2 >> SLOPE_FRAC);
-    m_s3  <= m_s2;
+    y0[S_SEED] <= c0_s2 - Y_W'(slope_s2 >> SLOPE_FRAC);
+    m[S_SEED]  <= m_s2;
+    for (int stage = S_SEED + 1; stage <= S_CORRECTION; stage++) begin
+      y0[stage] <= y0[stage-1];
+    end
+    for (int stage = S_SEED + 1; stage <= S_SQUARE1; stage++) begin
+      m[stage] <= m[stage-1];
+    end
   end
 
-  // Newton step on the residual 2^62 - m * y0^2. Each product wider than
-  // 16 bits takes two stages. The signed products carry headroom bits that
-  // these unsigned values never reach.
+  // Newton step on the residual 2^62 - m * y0^2. The signed products carry
+  // headroom bits that these unsigned values never reach.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [2*Y_W+1:0] square_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [  Y_W-1:0] y0_s4;
-  logic        [  Y_W-1:0] y0_s5;
-  logic        [  M_W-1:0] m_s4;
-  logic        [  M_W-1:0] m_s5;
 
   kdb_split_mul #(
       .A_W(Y_W + 1),
       .B_W(Y_W + 1)
   ) u_square (
       .clk(clk),
-      .a_i($signed({1'b0, y0_s3})),
-      .b_i($signed({1'b0, y0_s3})),
+      .a_i($signed({1'b0, y0[S_SEED]})),
+      .b_i($signed({1'b0, y0[S_SEED]})),
       .p_o(square_full)
   );
 
-  always_ff @(posedge clk) begin
-    y0_s4 <= y0_s3;
-    y0_s5 <= y0_s4;
-    m_s4  <= m_s3;
-    m_s5  <= m_s4;
-  end
-
   // The low 16 bits of the square lie below the precision of the Newton step
   logic signed [M_W+SQUARE_W-16+1:0] scaled_full;
-  logic        [            Y_W-1:0] y0_s6;
-  logic        [            Y_W-1:0] y0_s7;
-  logic        [            M_W-1:0] m_s6;
-  logic        [            M_W-1:0] m_s7;
 
   kdb_split_mul #(
       .A_W(M_W + 1),
       .B_W(SQUARE_W - 16 + 1)
   ) u_scaled (
       .clk(clk),
-      .a_i($signed({1'b0, m_s5})),
+      .a_i($signed({1'b0, m[S_SQUARE]})),
       .b_i($signed({1'b0, square_full[SQUARE_W-1:16]})),
       .p_o(scaled_full)
   );
 
-  always_ff @(posedge clk) begin
-    y0_s6 <= y0_s5;
-    y0_s7 <= y0_s6;
-    m_s6  <= m_s5;
-    m_s7  <= m_s6;
-  end
-
   logic signed [          49:0] residual_full;
-  logic signed [RESIDUAL_W-1:0] residual_s8;
-  logic        [       Y_W-1:0] y0_s8;
-  logic        [       M_W-1:0] m_s8;
+  logic signed [RESIDUAL_W-1:0] residual;
 
   assign residual_full = (50'sd1 <<< 46) - 50'(scaled_full);
 
   always_ff @(posedge clk) begin
-    residual_s8 <= RESIDUAL_W'(residual_full >>> 16);
-    y0_s8       <= y0_s7;
-    m_s8        <= m_s7;
+    residual <= RESIDUAL_W'(residual_full >>> 16);
   end
 
   logic signed [CORRECTION_W-1:0] correction;
-  logic        [         Y_W-1:0] y0_s9;
-  logic        [         Y_W-1:0] y0_s10;
-  logic        [         M_W-1:0] m_s9;
-  logic        [         M_W-1:0] m_s10;
 
   kdb_split_mul #(
       .A_W(Y_W + 1),
       .B_W(RESIDUAL_W)
   ) u_correction (
       .clk(clk),
-      .a_i($signed({1'b0, y0_s8})),
-      .b_i(residual_s8),
+      .a_i($signed({1'b0, y0[S_RESIDUAL]})),
+      .b_i(residual),
       .p_o(correction)
   );
 
-  always_ff @(posedge clk) begin
-    y0_s9  <= y0_s8;
-    y0_s10 <= y0_s9;
-    m_s9   <= m_s8;
-    m_s10  <= m_s9;
-  end
-
-  logic [Y_W-1:0] y1_s11;
-  logic [M_W-1:0] m_s11;
+  logic [Y_W-1:0] y1[S_Y1:S_COMPARE];
 
   always_ff @(posedge clk) begin
-    y1_s11 <= Y_W'($signed({1'b0, y0_s10}) + (correction >>> 31));
-    m_s11  <= m_s10;
+    y1[S_Y1] <= Y_W'($signed({1'b0, y0[S_CORRECTION]}) + (correction >>> 31));
+    for (int stage = S_Y1 + 1; stage <= S_COMPARE; stage++) begin
+      y1[stage] <= y1[stage-1];
+    end
   end
 
   // Correct by one either way from the exact product m * y1^2
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [  2*Y_W+1:0] square1_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [M_W+Y_W+2:0] gap_full;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [    Y_W-1:0] y1_s12;
-  logic        [    Y_W-1:0] y1_s13;
-  logic        [    M_W-1:0] m_s12;
-  logic        [    M_W-1:0] m_s13;
 
   kdb_split_mul #(
       .A_W(Y_W + 1),
       .B_W(Y_W + 1)
   ) u_square1 (
       .clk(clk),
-      .a_i($signed({1'b0, y1_s11})),
-      .b_i($signed({1'b0, y1_s11})),
+      .a_i($signed({1'b0, y1[S_Y1]})),
+      .b_i($signed({1'b0, y1[S_Y1]})),
       .p_o(square1_full)
   );
 
@@ -212,31 +194,24 @@ module kdb_rsqrt #(
       .B_W(Y_W + 2)
   ) u_gap (
       .clk(clk),
-      .a_i($signed({1'b0, m_s11})),
-      .b_i($signed({1'b0, y1_s11, 1'b1})),
+      .a_i($signed({1'b0, m[S_Y1]})),
+      .b_i($signed({1'b0, y1[S_Y1], 1'b1})),
       .p_o(gap_full)
   );
 
-  always_ff @(posedge clk) begin
-    y1_s12 <= y1_s11;
-    y1_s13 <= y1_s12;
-    m_s12  <= m_s11;
-    m_s13  <= m_s12;
-  end
-
+  // The sum is taken modulo 2^64, above the top bits of the high part
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [M_W+SQUARE_W-25+1:0] high_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [         M_W+25+1:0] low_full;
-  logic        [          GAP_W-1:0] gap_s14;
-  logic        [          GAP_W-1:0] gap_s15;
-  logic        [            Y_W-1:0] y1_s14;
-  logic        [            Y_W-1:0] y1_s15;
+  logic        [          GAP_W-1:0] gap       [S_SQUARE1+1:S_PRODUCT];
 
   kdb_split_mul #(
       .A_W(M_W + 1),
       .B_W(SQUARE_W - 25 + 1)
   ) u_high (
       .clk(clk),
-      .a_i($signed({1'b0, m_s13})),
+      .a_i($signed({1'b0, m[S_SQUARE1]})),
       .b_i($signed({1'b0, square1_full[SQUARE_W-1:25]})),
       .p_o(high_full)
   );
@@ -246,49 +221,51 @@ module kdb_rsqrt #(
       .B_W(25 + 1)
   ) u_low (
       .clk(clk),
-      .a_i($signed({1'b0, m_s13})),
+      .a_i($signed({1'b0, m[S_SQUARE1]})),
       .b_i($signed({1'b0, square1_full[24:0]})),
       .p_o(low_full)
   );
 
   always_ff @(posedge clk) begin
-    gap_s14 <= GAP_W'(gap_full);
-    gap_s15 <= gap_s14;
-    y1_s14  <= y1_s13;
-    y1_s15  <= y1_s14;
-  end
-
-  logic [PRODUCT_W-1:0] product_s16;
-  logic [    GAP_W-1:0] gap_s16;
-  logic [      Y_W-1:0] y1_s16;
-  logic                 over_s17;
-  logic                 under_s17;
-  logic [      Y_W-1:0] y1_s17;
-  logic [      Q_W-1:0] q_s18;
-
-  always_ff @(posedge clk) begin
-    product_s16 <= (PRODUCT_W'(high_full) << 25) + PRODUCT_W'(low_full);
-    gap_s16     <= gap_s15;
-    y1_s16      <= y1_s15;
-  end
-
-  always_ff @(posedge clk) begin
-    over_s17  <= {1'b0, product_s16} > TWO_62;
-    under_s17 <= {1'b0, product_s16} + (PRODUCT_W + 1)'(gap_s16) <= TWO_62;
-    y1_s17    <= y1_s16;
-  end
-
-  always_ff @(posedge clk) begin
-    if (over_s17) begin
-      q_s18 <= Q_W'(y1_s17) - 1'b1;
-    end else if (under_s17) begin
-      q_s18 <= Q_W'(y1_s17) + 1'b1;
-    end else begin
-      q_s18 <= Q_W'(y1_s17);
+    gap[S_SQUARE1+1] <= GAP_W'(gap_full);
+    for (int stage = S_SQUARE1 + 2; stage <= S_PRODUCT; stage++) begin
+      gap[stage] <= gap[stage-1];
     end
   end
 
-  assign q_o = q_s18;
+  logic [PRODUCT_W-1:0] product;
+  logic                 over;
+  logic                 under;
+  logic [      Q_W-1:0] q;
+
+  // Add the shifted halves, the middle part first with its carry
+  logic [   MIDDLE_W:0] middle;
+  logic [LOW_SHIFT-1:0] bottom;
+  logic [  UPPER_W-1:0] upper;
+
+  always_ff @(posedge clk) begin
+    middle  <= (MIDDLE_W + 1)'(high_full[MIDDLE_W-1:0]) + (MIDDLE_W + 1)'(low_full[M_W+LOW_SHIFT+1:LOW_SHIFT]);
+    bottom <= low_full[LOW_SHIFT-1:0];
+    upper <= high_full[MIDDLE_W+UPPER_W-1:MIDDLE_W];
+    product <= {upper + UPPER_W'(middle[MIDDLE_W]), middle[MIDDLE_W-1:0], bottom};
+  end
+
+  always_ff @(posedge clk) begin
+    over  <= {1'b0, product} > TWO_62;
+    under <= {1'b0, product} + (PRODUCT_W + 1)'(gap[S_PRODUCT]) <= TWO_62;
+  end
+
+  always_ff @(posedge clk) begin
+    if (over) begin
+      q <= Q_W'(y1[S_COMPARE]) - 1'b1;
+    end else if (under) begin
+      q <= Q_W'(y1[S_COMPARE]) + 1'b1;
+    end else begin
+      q <= Q_W'(y1[S_COMPARE]);
+    end
+  end
+
+  assign q_o = q;
 
 `ifndef SYNTHESIS
   a_m_range :
@@ -302,7 +279,7 @@ module kdb_rsqrt #(
 
   a_residual_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid[6] |-> residual_top == '0 || residual_top == '1)
+      valid[S_SCALED-1] |-> residual_top == '0 || residual_top == '1)
   else $error("rsqrt residual out of range");
 `endif
 
