@@ -473,8 +473,8 @@ v = WIN[bank][w] (unsigned Q1.15), the main term is
   main = sat24(rnd(y·v, 7)).
 
 The dual-apodization term is y itself, added to sum A or sum B by the
-context's pattern bit. An inactive context adds zero to all three sums.
-Saturation sets the ``saturate`` flag.
+context's pattern bit. An inactive context adds zero to all three sums. A
+saturation in the terms of an active context sets the ``saturate`` flag.
 
 The Lagrange reset values are, for μ = φ/16,
 
