@@ -77,9 +77,12 @@ Lane slots
   ``kdb_delay_gen`` emits ``slot_o`` for eight consecutive cycles per period
   (slot 0 to 7), slot 0 nine cycles after ``start``, whether or not the
   period has an output. ``req_o[e].valid`` is set in slot s when the period
-  has an output and the line is not dropped. ``kdb_sample_buf`` and
-  ``kdb_interp_apod`` each pass the slot sideband on with a fixed latency of
-  their own, aligned with their lane outputs.
+  has an output and the line is not dropped. ``kdb_sample_buf`` (3 cycles)
+  and ``kdb_interp_apod`` (6 cycles, the saturate event one cycle later)
+  pass the slot sideband on aligned with their lane outputs. The slots must
+  start at most 64 cycles after ``period_o.start``, or the bottom of the
+  read window could be overwritten. The configured beam count must be 1, 2
+  or 4.
 
 Sums
   ``kdb_beam_sum`` asserts ``sum_o.valid`` for one cycle per period, whether
@@ -101,7 +104,9 @@ Table access
   ``tab_rsp.rdata`` in the next cycle. Index is the word offset within the
   table: ``4·element + word`` for ``TAB_ELEM``, ``128·bank + entry`` for
   ``TAB_WIN``, ``4·phase + tap`` for ``TAB_COEF`` and ``32·bank + k`` for
-  ``TAB_FIR``. The register file checks table use before it writes.
+  ``TAB_FIR``. A read returns the 16-bit value in bits 15:0 with bits 31:16
+  zero, for the signed entries too. Writes past a table's end are ignored.
+  The register file checks table use before it writes.
 
 Events
   Each unit drives the bits of ``kdb_evt_t`` that it owns with one-cycle
