@@ -3,8 +3,8 @@
 module kdb_coh_weight
   import kdb_pkg::*;
 #(
-    parameter  int WINDOW_W   = 53,
-    localparam int BEAM_IDX_W = BEAM_W
+    parameter int WINDOW_W   = 53,
+    parameter int BEAM_IDX_W = BEAM_W
 ) (
     input  logic                          clk,
     input  logic                          rst_n,

@@ -17,6 +17,7 @@ module kdb_coherence
 );
 
   localparam int BEAMS = CFG.beams;
+  localparam int BEAM_IDX_W = (BEAMS > 1) ? $clog2(BEAMS) : 1;
   localparam int AB_W = 24;
   localparam int PROD_W = 2 * AB_W;
   localparam int WINDOW_W = PROD_W + 5;
@@ -309,12 +310,12 @@ module kdb_coherence
   end
 
   // Issue enter, leave and next operands to each multiplier set
-  op_e                      op_kind   [SETS];
-  logic        [BEAM_W-1:0] op_beam   [SETS];
-  logic signed [  AB_W-1:0] op_a      [SETS];
-  logic signed [  AB_W-1:0] op_b      [SETS];
-  logic                     op_load   [SETS];
-  logic                     op_restart[SETS];
+  op_e                          op_kind   [SETS];
+  logic        [BEAM_IDX_W-1:0] op_beam   [SETS];
+  logic signed [      AB_W-1:0] op_a      [SETS];
+  logic signed [      AB_W-1:0] op_b      [SETS];
+  logic                         op_load   [SETS];
+  logic                         op_restart[SETS];
 
   for (genvar set = 0; set < SETS; set++) begin : g_issue
     always_ff @(posedge clk or negedge rst_n) begin
@@ -334,17 +335,17 @@ module kdb_coherence
     always_ff @(posedge clk) begin
       for (int beam = set; beam < BEAMS; beam += 2) begin
         if (phase[read_phase(beam)+1]) begin
-          op_beam[set] <= BEAM_W'(beam);
+          op_beam[set] <= BEAM_IDX_W'(beam);
           op_a[set]    <= enter_filled && rdata[beam].seg == out_meta.seg ? rdata[beam].a : '0;
           op_b[set]    <= enter_filled && rdata[beam].seg == out_meta.seg ? rdata[beam].b : '0;
         end
         if (phase[read_phase(beam)+2]) begin
-          op_beam[set] <= BEAM_W'(beam);
+          op_beam[set] <= BEAM_IDX_W'(beam);
           op_a[set]    <= leave_filled && rdata[beam].seg == out_meta.seg ? rdata[beam].a : '0;
           op_b[set]    <= leave_filled && rdata[beam].seg == out_meta.seg ? rdata[beam].b : '0;
         end
         if (phase[read_phase(beam)+3]) begin
-          op_beam[set]    <= BEAM_W'(beam);
+          op_beam[set]    <= BEAM_IDX_W'(beam);
           op_a[set]       <= in_take ? in_a[beam] : '0;
           op_b[set]       <= in_take ? in_b[beam] : '0;
           op_load[set]    <= out_meta.start;
@@ -355,17 +356,17 @@ module kdb_coherence
   end
 
   // Products, one multiplier set per two beams
-  op_e                      prod_kind   [SETS];
-  logic        [BEAM_W-1:0] prod_beam   [SETS];
-  logic signed [PROD_W-1:0] prod        [SETS] [TERMS];
-  logic                     prod_load   [SETS];
-  logic                     prod_restart[SETS];
+  op_e                          prod_kind   [SETS];
+  logic        [BEAM_IDX_W-1:0] prod_beam   [SETS];
+  logic signed [    PROD_W-1:0] prod        [SETS] [TERMS];
+  logic                         prod_load   [SETS];
+  logic                         prod_restart[SETS];
 
   for (genvar set = 0; set < SETS; set++) begin : g_product
-    op_e               mul_kind   [1:MUL_STAGES-1];
-    logic [BEAM_W-1:0] mul_beam   [1:MUL_STAGES-1];
-    logic              mul_load   [1:MUL_STAGES-1];
-    logic              mul_restart[1:MUL_STAGES-1];
+    op_e                   mul_kind   [1:MUL_STAGES-1];
+    logic [BEAM_IDX_W-1:0] mul_beam   [1:MUL_STAGES-1];
+    logic                  mul_load   [1:MUL_STAGES-1];
+    logic                  mul_restart[1:MUL_STAGES-1];
 
     kdb_split_mul #(
         .A_W(AB_W),
@@ -430,13 +431,13 @@ module kdb_coherence
   // Addends of the window sums, a leaving product negated. The low halves
   // add in the product's cycle, the high halves one cycle later with the
   // registered carry.
-  logic [ LOW_W-1:0] addend_low  [SETS] [TERMS];
-  logic              carry_in    [SETS];
-  op_e               high_kind   [SETS];
-  logic [BEAM_W-1:0] high_beam   [SETS];
-  logic              high_load   [SETS];
-  logic              high_restart[SETS];
-  logic [HIGH_W-1:0] addend_high [SETS] [TERMS];
+  logic [     LOW_W-1:0] addend_low  [SETS] [TERMS];
+  logic                  carry_in    [SETS];
+  op_e                   high_kind   [SETS];
+  logic [BEAM_IDX_W-1:0] high_beam   [SETS];
+  logic                  high_load   [SETS];
+  logic                  high_restart[SETS];
+  logic [    HIGH_W-1:0] addend_high [SETS] [TERMS];
 
   for (genvar set = 0; set < SETS; set++) begin : g_addend
     logic [WINDOW_W-1:0] addend[TERMS];
@@ -485,8 +486,8 @@ module kdb_coherence
     logic [TERMS-1:0] sum_carry;
     logic [TERMS-1:0] next_carry;
 
-    assign low_update  = prod_kind[SET] != OP_NONE && prod_beam[SET] == BEAM_W'(beam);
-    assign high_update = high_kind[SET] != OP_NONE && high_beam[SET] == BEAM_W'(beam);
+    assign low_update  = prod_kind[SET] != OP_NONE && prod_beam[SET] == BEAM_IDX_W'(beam);
+    assign high_update = high_kind[SET] != OP_NONE && high_beam[SET] == BEAM_IDX_W'(beam);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -569,12 +570,12 @@ module kdb_coherence
   end
 
   // Issue one beam per cycle to the weight pipeline
-  logic                       weigh_valid;
-  logic        [  BEAM_W-1:0] weigh_beam;
-  logic signed [WINDOW_W-1:0] weigh_ab;
-  logic        [WINDOW_W-1:0] weigh_aa;
-  logic        [WINDOW_W-1:0] weigh_bb;
-  logic        [   SUM_W-1:0] weigh_main;
+  logic                         weigh_valid;
+  logic        [BEAM_IDX_W-1:0] weigh_beam;
+  logic signed [  WINDOW_W-1:0] weigh_ab;
+  logic        [  WINDOW_W-1:0] weigh_aa;
+  logic        [  WINDOW_W-1:0] weigh_bb;
+  logic        [     SUM_W-1:0] weigh_main;
 
   always_comb begin
     weigh_valid = 1'b0;
@@ -582,7 +583,7 @@ module kdb_coherence
     for (int beam = 0; beam < BEAMS; beam++) begin
       if (phase[ready_phase(beam)]) begin
         weigh_valid = 1'b1;
-        weigh_beam  = BEAM_W'(beam);
+        weigh_beam  = BEAM_IDX_W'(beam);
       end
     end
     weigh_ab   = {sum_high[weigh_beam][TERM_AB], sum_low[weigh_beam][TERM_AB]};
@@ -591,20 +592,21 @@ module kdb_coherence
     weigh_main = context_main[weigh_beam];
   end
 
-  logic                      result_valid;
-  logic         [BEAM_W-1:0] result_beam;
-  logic                      result_last;
-  kdb_out_tag_t              result_tag;
-  logic         [ SUM_W-1:0] result_main;
+  logic                          result_valid;
+  logic         [BEAM_IDX_W-1:0] result_beam;
+  logic                          result_last;
+  kdb_out_tag_t                  result_tag;
+  logic         [     SUM_W-1:0] result_main;
 
   kdb_coh_weight #(
-      .WINDOW_W(WINDOW_W)
+      .WINDOW_W  (WINDOW_W),
+      .BEAM_IDX_W(BEAM_IDX_W)
   ) u_weight (
       .clk     (clk),
       .rst_n   (rst_n),
       .valid_i (weigh_valid),
       .beam_i  (weigh_beam),
-      .last_i  (weigh_beam == BEAM_W'(BEAMS - 1)),
+      .last_i  (weigh_beam == BEAM_IDX_W'(BEAMS - 1)),
       .tag_i   (context_tag),
       .ab_i    (weigh_ab),
       .aa_i    (weigh_aa),
