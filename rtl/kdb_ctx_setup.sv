@@ -103,12 +103,16 @@ module kdb_ctx_setup
     logic                      ap_mode;
     logic [2:0]                dax_log2g;
     logic [31:0]               scale;
-    logic [15:0]               fnum;
-    logic [31:0]               inv_aperture;
     beam_geo_t [MAX_BEAMS-1:0] beam;
   } setup_desc_t;
 
   setup_desc_t desc_q;
+  logic [APER_W-1:0] aper_factor_req;
+  logic [APER_W-1:0] aper_factor_q;
+
+  // Aperture factor, chosen once per request
+  assign aper_factor_req = setup_req_i.desc.ap_mode ? {1'b0, setup_req_i.desc.inv_aperture} :
+      APER_W'({1'b0, setup_req_i.desc.fnum});
   logic set_q;
   logic issuing;
   logic [CTX_W-1:0] issue_ctx;
@@ -116,12 +120,11 @@ module kdb_ctx_setup
 
   always_ff @(posedge clk) begin
     if (setup_req_i.valid) begin
-      desc_q.beams        <= setup_req_i.desc.beams;
-      desc_q.ap_mode      <= setup_req_i.desc.ap_mode;
-      desc_q.dax_log2g    <= setup_req_i.desc.dax_log2g;
-      desc_q.scale        <= setup_req_i.desc.scale;
-      desc_q.fnum         <= setup_req_i.desc.fnum;
-      desc_q.inv_aperture <= setup_req_i.desc.inv_aperture;
+      desc_q.beams <= setup_req_i.desc.beams;
+      desc_q.ap_mode <= setup_req_i.desc.ap_mode;
+      desc_q.dax_log2g <= setup_req_i.desc.dax_log2g;
+      desc_q.scale <= setup_req_i.desc.scale;
+      aper_factor_q <= aper_factor_req;
       for (int b = 0; b < MAX_BEAMS; b++) begin
         desc_q.beam[b].origin_x <= setup_req_i.desc.beam[b].origin_x;
         desc_q.beam[b].origin_z <= setup_req_i.desc.beam[b].origin_z;
@@ -201,11 +204,16 @@ module kdb_ctx_setup
     side_issue.nz      = elem_q[issue_chan][3];
   end
 
+  logic signed [TRIG_W-1:0] sin_s1;
+  logic signed [TRIG_W-1:0] cos_s1;
+
   always_ff @(posedge clk) begin
     elem_x_q   <= elem_q[issue_chan][0];
     elem_z_q   <= elem_q[issue_chan][1];
     origin_x_q <= desc_q.beam[issue_beam].origin_x;
     origin_z_q <= desc_q.beam[issue_beam].origin_z;
+    sin_s1     <= desc_q.beam[issue_beam].dir_sin;
+    cos_s1     <= desc_q.beam[issue_beam].dir_cos;
   end
 
   // Stage 2: exact offset from the element to the origin
@@ -218,17 +226,13 @@ module kdb_ctx_setup
   end
 
   // Beam-normal products from stage 1, scale products from stage 2
-  logic signed [TRIG_W-1:0] sin_s1;
-  logic signed [TRIG_W-1:0] cos_s1;
   logic signed [2*TRIG_W-1:0] prod_sin_nx;
   logic signed [2*TRIG_W-1:0] prod_cos_nz;
   logic signed [SCALE_W-1:0] scale;
   logic signed [DIFF_W+SCALE_W-1:0] prod_scale_x;
   logic signed [DIFF_W+SCALE_W-1:0] prod_scale_z;
 
-  assign sin_s1 = desc_q.beam[side_q[1].beam].dir_sin;
-  assign cos_s1 = desc_q.beam[side_q[1].beam].dir_cos;
-  assign scale  = {1'b0, desc_q.scale};
+  assign scale = {1'b0, desc_q.scale};
 
   kdb_setup_mul #(
       .A_W(TRIG_W),
@@ -318,8 +322,10 @@ module kdb_ctx_setup
   logic signed [2*DX_W-1:0] prod_dx_dx;
   logic signed [2*DX_W-1:0] prod_dz_dz;
 
-  assign sin_s5 = desc_q.beam[side_q[ST_DX+1].beam].dir_sin;
-  assign cos_s5 = desc_q.beam[side_q[ST_DX+1].beam].dir_cos;
+  always_ff @(posedge clk) begin
+    sin_s5 <= desc_q.beam[side_q[ST_DX].beam].dir_sin;
+    cos_s5 <= desc_q.beam[side_q[ST_DX].beam].dir_cos;
+  end
 
   kdb_setup_mul #(
       .A_W(DX_W),
@@ -456,7 +462,7 @@ module kdb_ctx_setup
     c_sat = (|c_raw_q[SQ_W-17:C_W]) ? '1 : c_raw_q[C_W-1:0];
   end
 
-  assign aper_factor = desc_q.ap_mode ? {1'b0, desc_q.inv_aperture} : APER_W'({1'b0, desc_q.fnum});
+  assign aper_factor = aper_factor_q;
 
   kdb_setup_mul #(
       .A_W(LRAW_W),

@@ -19,7 +19,7 @@ module kdb_delay_engine
     input  logic                            visit_set_i,
     input  logic                            step_first_i,
     input  logic signed    [    STEP_W-1:0] step_common_i,
-    input  logic           [   RECIP_W-1:0] step_recip_i,
+    input  logic           [   RECIP_W-1:0] visit_recip_i,
     input  logic           [APER_LIM_W-1:0] step_limit_i,
     input  logic signed    [ POS_EXT_W-1:0] pos_base_i,
     input  logic signed    [ POS_EXT_W-1:0] pos_lo_i,
@@ -34,6 +34,7 @@ module kdb_delay_engine
   localparam int STEP_MIN = -8;
   localparam int MULT_W = D_W + 5;
   localparam int LAMBDA_W = 20;
+  localparam int G_LO_W = FACE_W / 2;
   localparam int WPROD_W = LAMBDA_W + RECIP_W + 1;
 
   // Two constant sets and the running state sit in flops, 3,616 bits a lane and about
@@ -51,12 +52,30 @@ module kdb_delay_engine
   end
 
   // Stage 1: read the visited context
-  logic                        go_1;
-  logic           [SLOT_W-1:0] slot_1;
-  kdb_ctx_const_t              const_1;
-  logic           [   D_W-1:0] d_1;
-  logic signed    [   E_W-1:0] e_1;
-  logic signed    [FACE_W-1:0] g_1;
+  logic                          go_1;
+  logic           [  SLOT_W-1:0] slot_1;
+  kdb_ctx_const_t                const_1;
+  logic           [     D_W-1:0] d_1;
+  logic signed    [     E_W-1:0] e_1;
+  logic signed    [  FACE_W-1:0] g_1;
+  logic signed    [LAMBDA_W-1:0] lambda_1;
+  logic           [ RECIP_W-1:0] recip_1;
+  logic signed    [   LAT_W-1:0] lat_0;
+  logic signed    [LAMBDA_W-1:0] lambda_0;
+
+  // Saturate lambda to 20 bits, which keeps every window index exact
+  localparam logic signed [LAT_W-1:0] LAMBDA_MAX = LAT_W'((1 <<< (LAMBDA_W - 1)) - 1);
+
+  assign lat_0 = const_q[visit_set_i][visit_slot_i].lat;
+
+  always_comb begin
+    lambda_0 = LAMBDA_W'(lat_0);
+    if (lat_0 > LAMBDA_MAX) begin
+      lambda_0 = LAMBDA_W'(LAMBDA_MAX);
+    end else if (lat_0 < -LAMBDA_MAX) begin
+      lambda_0 = -LAMBDA_W'(LAMBDA_MAX);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,11 +86,13 @@ module kdb_delay_engine
   end
 
   always_ff @(posedge clk) begin
-    slot_1  <= visit_slot_i;
-    const_1 <= const_q[visit_set_i][visit_slot_i];
-    d_1     <= state_d_q[visit_slot_i];
-    e_1     <= state_e_q[visit_slot_i];
-    g_1     <= state_g_q[visit_slot_i];
+    slot_1   <= visit_slot_i;
+    const_1  <= const_q[visit_set_i][visit_slot_i];
+    d_1      <= state_d_q[visit_slot_i];
+    e_1      <= state_e_q[visit_slot_i];
+    g_1      <= state_g_q[visit_slot_i];
+    lambda_1 <= lambda_0;
+    recip_1  <= visit_recip_i;
   end
 
   // Stage 2: partial sums of every trial step, facing term, window products
@@ -84,34 +105,24 @@ module kdb_delay_engine
     logic signed [E_W-1:0] e0;
   } late_t;
 
-  logic                        go_2;
-  logic                        first_2;
-  logic        [   SLOT_W-1:0] slot_2;
-  late_t                       late_2;
-  logic signed [    GEO_W-1:0] alpha_2;
-  logic signed [    LAT_W-1:0] limit_1;
-  logic        [      D_W-1:0] d_2;
-  logic signed [   STEP_W-1:0] sum_2;
-  logic signed [   MULT_W-1:0] mult_2     [STEPS];
-  logic signed [   FACE_W-1:0] g_2;
-  logic                        inside_2;
-  logic signed [LAMBDA_W+16:0] wprod_hi_2;
-  logic signed [LAMBDA_W+16:0] wprod_lo_2;
-  logic signed [ LAMBDA_W-1:0] lambda_1;
-
-  // Saturate lambda to 20 bits, which keeps every window index exact
-  localparam logic signed [LAT_W-1:0] LAMBDA_MAX = LAT_W'((1 <<< (LAMBDA_W - 1)) - 1);
+  logic                            go_2;
+  logic                            first_2;
+  logic        [       SLOT_W-1:0] slot_2;
+  late_t                           late_2;
+  logic signed [        GEO_W-1:0] alpha_2;
+  logic signed [        LAT_W-1:0] limit_1;
+  logic        [          D_W-1:0] d_2;
+  logic signed [       STEP_W-1:0] sum_2;
+  logic signed [       MULT_W-1:0] mult_2     [STEPS];
+  logic        [         G_LO_W:0] g_lo_2;
+  logic        [FACE_W-G_LO_W-1:0] g_hi_2;
+  logic signed [       FACE_W-1:0] beta_1;
+  logic                            inside_2;
+  logic signed [    LAMBDA_W+16:0] wprod_hi_2;
+  logic signed [    LAMBDA_W+16:0] wprod_lo_2;
 
   assign limit_1 = LAT_W'({1'b0, step_limit_i});
-
-  always_comb begin
-    lambda_1 = LAMBDA_W'(const_1.lat);
-    if (const_1.lat > LAMBDA_MAX) begin
-      lambda_1 = LAMBDA_W'(LAMBDA_MAX);
-    end else if (const_1.lat < -LAMBDA_MAX) begin
-      lambda_1 = -LAMBDA_W'(LAMBDA_MAX);
-    end
-  end
+  assign beta_1  = FACE_W'(const_1.beta);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,11 +150,13 @@ module kdb_delay_engine
       mult_2[k] <= MULT_W'(k + STEP_MIN) * $signed(MULT_W'(d_1)) +
           MULT_W'(((k + STEP_MIN) * (k + STEP_MIN - 1)) >>> 1);
     end
-    g_2 <= g_1 + FACE_W'(const_1.beta);
+    // Facing sum in two halves, the carry is added in stage 3
+    g_lo_2 <= (G_LO_W + 1)'(g_1[G_LO_W-1:0]) + (G_LO_W + 1)'(beta_1[G_LO_W-1:0]);
+    g_hi_2 <= g_1[FACE_W-1:G_LO_W] + beta_1[FACE_W-1:G_LO_W];
     inside_2   <= const_1.ap_fixed ? const_1.fixed_active :
         const_1.lat <= limit_1 && const_1.lat >= -limit_1;
-    wprod_hi_2 <= lambda_1 * $signed({1'b0, step_recip_i[31:16]});
-    wprod_lo_2 <= lambda_1 * $signed({1'b0, step_recip_i[15:0]});
+    wprod_hi_2 <= lambda_1 * $signed({1'b0, recip_1[31:16]});
+    wprod_lo_2 <= lambda_1 * $signed({1'b0, recip_1[15:0]});
   end
 
   // Stage 3: trial errors and positions
@@ -157,6 +170,9 @@ module kdb_delay_engine
   logic signed [ FACE_W-1:0] g_3;
   logic                      inside_3;
   logic signed [WPROD_W-1:0] wprod_3;
+  logic signed [ FACE_W-1:0] g_sum_2;
+
+  assign g_sum_2 = {g_hi_2 + (FACE_W - G_LO_W)'(g_lo_2[G_LO_W]), g_lo_2[G_LO_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,7 +191,7 @@ module kdb_delay_engine
       d_try_3[k]  <= d_2 + D_W'(k + STEP_MIN);
       nonpos_3[k] <= $signed(32'(d_2)) + (k + STEP_MIN) <= 0;
     end
-    g_3      <= first_2 ? FACE_W'(alpha_2) <<< 1 : g_2;
+    g_3      <= first_2 ? FACE_W'(alpha_2) <<< 1 : g_sum_2;
     inside_3 <= inside_2;
     wprod_3  <= (WPROD_W'(wprod_hi_2) <<< 16) + WPROD_W'(wprod_lo_2);
   end

@@ -22,6 +22,7 @@ module kdb_delay_gen
   localparam int APER_LIM_W = IDX_W + POS_FRAC + 1;
   localparam int POS_EXT_W = POS_W + 2;
   localparam int BEAMS = CFG.beams;
+  localparam int BEAM_IDX_W = BEAMS > 1 ? $clog2(BEAMS) : 1;
   localparam int WINDOW_LO = RING_SAMPLES - GUARD_TOP;
   localparam int WINDOW_HI = GUARD_TOP;
   localparam int OUT_STAGE = 6;
@@ -182,16 +183,15 @@ module kdb_delay_gen
 
   // Slot sideband along the engine pipeline
   logic                         visit;
-  logic        [    BEAM_W-1:0] visit_beam;
+  logic        [BEAM_IDX_W-1:0] visit_beam;
   logic                         step_first;
   logic signed [    STEP_W-1:0] step_common;
-  logic        [   RECIP_W-1:0] step_recip;
   logic        [APER_LIM_W-1:0] step_limit;
   bounds_t                      bounds_q    [1:POS_STAGE];
   kdb_slot_t                    slot_q      [1:OUT_STAGE];
 
   assign visit      = run_active && run_go;
-  assign visit_beam = BEAM_W'(run_slot & SLOT_W'(BEAMS - 1));
+  assign visit_beam = BEAM_IDX_W'(run_slot & SLOT_W'(BEAMS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,7 +210,6 @@ module kdb_delay_gen
   always_ff @(posedge clk) begin
     step_first  <= run_tag.first;
     step_common <= run_common;
-    step_recip  <= run_recip;
     step_limit  <= run_limit;
     bounds_q[1] <= run_bounds[visit_beam];
     for (int k = 1; k < POS_STAGE; k++) bounds_q[k+1] <= bounds_q[k];
@@ -247,7 +246,7 @@ module kdb_delay_gen
         .visit_set_i  (run_set),
         .step_first_i (step_first),
         .step_common_i(step_common),
-        .step_recip_i (step_recip),
+        .visit_recip_i(run_recip),
         .step_limit_i (step_limit),
         .pos_base_i   (bounds_q[POS_STAGE].base),
         .pos_lo_i     (bounds_q[POS_STAGE].low_rel),

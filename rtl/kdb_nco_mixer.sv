@@ -68,8 +68,10 @@ module kdb_nco_mixer
 
   assign gain_half = (gain_shift_i == 0) ? '0 : ROUND_W'(1) <<< (gain_shift_i - 1);
 
-  // Round the phase to the table index
+  // Round the phase to the table index, whose low bits only carry into the rounding
+  // verilator lint_off UNUSEDSIGNAL
   logic [NCO_W-1:0] theta_rounded;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NCO_IDX_W-1:0] index_next;
 
   assign theta_rounded = theta + NCO_W'(1 << (NCO_W - NCO_IDX_W - 1));
