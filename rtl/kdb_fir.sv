@@ -31,7 +31,8 @@ module kdb_fir
   localparam int PROD_W = FIR_IN_W + FIR_COEF_W;
   localparam int ACC_W = PROD_W + 4;
   localparam int OUT_SHIFT = 16;
-  localparam int OUT_STAGES = 5;
+  localparam int OUT_STAGES = 6;
+  localparam int LOW_W = ACC_W / 2;
   localparam logic [FIR_COEF_W-1:0] COEF_UNITY = FIR_COEF_W'(16384);
   localparam int UNITY_TAP = 15;
   localparam logic signed [IQ_W-1:0] OUT_MAX = {1'b0, {(IQ_W - 1) {1'b1}}};
@@ -237,22 +238,69 @@ module kdb_fir
     end
   end
 
-  // Accumulate into the partial sums or the output
+  // Accumulate into the partial sums or the output, the low bits first and
+  // the high part with their carry a cycle later. A pass reads tap k + 1
+  // before it writes it, and the next pass that reads it starts 16 cycles or
+  // more later.
+  logic [LOW_W:0] sum_lo[GROUPS][JOBS];
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int job = 0; job < JOBS; job++) begin
+        sum_lo[g][job] = {1'b0, mul_prod_q[g][job][LOW_W-1:0]} + {1'b0, mul_acc_q[g][job][LOW_W-1:0]};
+      end
+    end
+  end
+
+  logic [GROUPS-1:0] wr_valid_q;
+  logic out_take_q;
+  logic [TAP_IDX_W-1:0] wr_tap_q[GROUPS];
+  logic [LOW_W-1:0] wr_lo_q[GROUPS][JOBS];
+  logic [GROUPS-1:0][JOBS-1:0] wr_carry_q;
+  logic signed [PROD_W-LOW_W-1:0] wr_prod_hi_q[GROUPS][JOBS];
+  logic signed [ACC_W-LOW_W-1:0] wr_acc_hi_q[GROUPS][JOBS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= '0;
+      out_take_q <= 1'b0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        wr_valid_q[g] <= mul_valid_q[g] && mul_tap_q[g] != 0;
+      end
+      out_take_q <= mul_valid_q[0] && mul_tap_q[0] == 0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_tap_q <= mul_tap_q;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int job = 0; job < JOBS; job++) begin
+        wr_lo_q[g][job]      <= sum_lo[g][job][LOW_W-1:0];
+        wr_carry_q[g][job]   <= sum_lo[g][job][LOW_W];
+        wr_prod_hi_q[g][job] <= mul_prod_q[g][job][PROD_W-1:LOW_W];
+        wr_acc_hi_q[g][job]  <= mul_acc_q[g][job][ACC_W-1:LOW_W];
+      end
+    end
+  end
+
   logic signed [ACC_W-1:0] sum[GROUPS][JOBS];
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int job = 0; job < JOBS; job++) begin
-        sum[g][job] = ACC_W'(mul_prod_q[g][job]) + mul_acc_q[g][job];
+        sum[g][job][ACC_W-1:LOW_W] = wr_acc_hi_q[g][job] + (ACC_W - LOW_W)'(wr_prod_hi_q[g][job])
+            + (ACC_W - LOW_W)'({1'b0, wr_carry_q[g][job]});
+        sum[g][job][LOW_W-1:0] = wr_lo_q[g][job];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < GROUPS; g++) begin
-      if (mul_valid_q[g] && mul_tap_q[g] != 0) begin
+      if (wr_valid_q[g]) begin
         for (int job = 0; job < JOBS; job++) begin
-          partial_q[job][mul_tap_q[g]] <= sum[g][job];
+          partial_q[job][wr_tap_q[g]] <= sum[g][job];
         end
       end
     end
@@ -291,7 +339,7 @@ module kdb_fir
 
   always_ff @(posedge clk) begin
     for (int job = 0; job < JOBS; job++) begin
-      out_sum_q[job]   <= (mul_valid_q[0] && mul_tap_q[0] == 0) ? sum[0][job] : '0;
+      out_sum_q[job]   <= out_take_q ? sum[0][job] : '0;
       out_round_q[job] <= out_sum_q[job] + (ACC_W'(1) <<< (OUT_SHIFT - 1));
       if (out_scaled[job] > SCALED_MAX) begin
         out_q[job] <= OUT_MAX;

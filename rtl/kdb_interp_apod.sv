@@ -24,11 +24,17 @@ module kdb_interp_apod
 
   localparam int WIN_BANKS = 2;
   localparam int PROD_W = COEF_W + SAMPLE_W;
+  localparam int DIGIT_W = 4;
+  localparam int SAMPLE_DIGITS = (SAMPLE_W + DIGIT_W - 1) / DIGIT_W;
+  localparam int SAMPLE_TOP_W = SAMPLE_W - DIGIT_W * (SAMPLE_DIGITS - 1);
+  localparam int PART_W = COEF_W + DIGIT_W + 1;
   localparam int PAIR_W = PROD_W + 1;
   localparam int ACC_W = PROD_W + 2;
   localparam int INTERP_FRAC = 13;
   localparam int ROUNDED_W = ACC_W - INTERP_FRAC;
   localparam int WEIGHTED_W = INTERP_W + WIN_W + 1;
+  localparam int WEIGHT_DIGITS = WIN_W / DIGIT_W;
+  localparam int WEIGHT_PART_W = INTERP_W + DIGIT_W + 1;
   localparam int APOD_FRAC = 7;
   localparam int MAIN_ROUNDED_W = WEIGHTED_W - APOD_FRAC;
   localparam int PIPE = 6;
@@ -150,13 +156,13 @@ module kdb_interp_apod
       end
     end
 
-    // Tap products
+    // Tap products, one part per digit of the sample
     logic                        valid_s2;
     logic                        active_s2;
     logic                        dax_b_s2;
     logic                        bank_s2;
     logic        [WIN_IDX_W-1:0] index_s2;
-    logic signed [   PROD_W-1:0] product_s2[TAPS];
+    logic signed [   PART_W-1:0] part_s2   [TAPS][SAMPLE_DIGITS];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -166,7 +172,9 @@ module kdb_interp_apod
         bank_s2   <= 1'b0;
         index_s2  <= '0;
         for (int tap = 0; tap < TAPS; tap++) begin
-          product_s2[tap] <= '0;
+          for (int digit = 0; digit < SAMPLE_DIGITS; digit++) begin
+            part_s2[tap][digit] <= '0;
+          end
         end
       end else begin
         valid_s2  <= valid_s1;
@@ -175,12 +183,29 @@ module kdb_interp_apod
         bank_s2   <= bank_s1;
         index_s2  <= index_s1;
         for (int tap = 0; tap < TAPS; tap++) begin
-          product_s2[tap] <= coef_s1[tap] * sample_s1[tap];
+          for (int digit = 0; digit < SAMPLE_DIGITS - 1; digit++) begin
+            part_s2[tap][digit] <= coef_s1[tap] *
+                $signed({1'b0, sample_s1[tap][DIGIT_W*digit+:DIGIT_W]});
+          end
+          part_s2[tap][SAMPLE_DIGITS-1] <= coef_s1[tap] * $signed(
+              sample_s1[tap][SAMPLE_W-1-:SAMPLE_TOP_W]
+          );
         end
       end
     end
 
     // Pair sums, with the rounding half in the second pair
+    logic signed [PAIR_W-1:0] product[TAPS];
+
+    always_comb begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        product[tap] = '0;
+        for (int digit = 0; digit < SAMPLE_DIGITS; digit++) begin
+          product[tap] += PAIR_W'(part_s2[tap][digit]) <<< (DIGIT_W * digit);
+        end
+      end
+    end
+
     logic                        valid_s3;
     logic                        active_s3;
     logic                        dax_b_s3;
@@ -204,9 +229,8 @@ module kdb_interp_apod
         dax_b_s3 <= dax_b_s2;
         bank_s3 <= bank_s2;
         index_s3 <= index_s2;
-        low_pair_s3 <= PAIR_W'(product_s2[0]) + PAIR_W'(product_s2[1]);
-        high_pair_s3 <= PAIR_W'(product_s2[2]) + PAIR_W'(product_s2[3])
-            + PAIR_W'(1 << (INTERP_FRAC - 1));
+        low_pair_s3 <= product[0] + product[1];
+        high_pair_s3 <= product[2] + product[3] + PAIR_W'(1 << (INTERP_FRAC - 1));
       end
     end
 
@@ -247,39 +271,51 @@ module kdb_interp_apod
       end
     end
 
-    // Window product
-    logic                         valid_s5;
-    logic                         active_s5;
-    logic                         dax_b_s5;
-    logic                         clip_s5;
-    logic signed [  INTERP_W-1:0] interp_s5;
-    logic signed [WEIGHTED_W-1:0] weighted_s5;
+    // Window product, one part per digit of the weight
+    logic                            valid_s5;
+    logic                            active_s5;
+    logic                            dax_b_s5;
+    logic                            clip_s5;
+    logic signed [     INTERP_W-1:0] interp_s5;
+    logic signed [WEIGHT_PART_W-1:0] weighted_s5[WEIGHT_DIGITS];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        valid_s5    <= 1'b0;
-        active_s5   <= 1'b0;
-        dax_b_s5    <= 1'b0;
-        clip_s5     <= 1'b0;
-        interp_s5   <= '0;
-        weighted_s5 <= '0;
+        valid_s5  <= 1'b0;
+        active_s5 <= 1'b0;
+        dax_b_s5  <= 1'b0;
+        clip_s5   <= 1'b0;
+        interp_s5 <= '0;
+        for (int digit = 0; digit < WEIGHT_DIGITS; digit++) begin
+          weighted_s5[digit] <= '0;
+        end
       end else begin
-        valid_s5    <= valid_s4;
-        active_s5   <= active_s4;
-        dax_b_s5    <= dax_b_s4;
-        clip_s5     <= clip_s4;
-        interp_s5   <= interp_s4;
-        weighted_s5 <= interp_s4 * $signed({1'b0, weight_s4});
+        valid_s5  <= valid_s4;
+        active_s5 <= active_s4;
+        dax_b_s5  <= dax_b_s4;
+        clip_s5   <= clip_s4;
+        interp_s5 <= interp_s4;
+        for (int digit = 0; digit < WEIGHT_DIGITS; digit++) begin
+          weighted_s5[digit] <= interp_s4 * $signed({1'b0, weight_s4[DIGIT_W*digit+:DIGIT_W]});
+        end
       end
     end
 
     // Main term and routing
+    logic signed [    WEIGHTED_W-1:0] weighted;
     logic signed [MAIN_ROUNDED_W-1:0] main_rounded;
     logic                             main_clip;
     logic signed [        TERM_W-1:0] main_term;
     rsp_t                             term;
 
-    assign main_rounded = MAIN_ROUNDED_W'((weighted_s5 + WEIGHTED_W'(1 << (APOD_FRAC - 1)))
+    always_comb begin
+      weighted = '0;
+      for (int digit = 0; digit < WEIGHT_DIGITS; digit++) begin
+        weighted += WEIGHTED_W'(weighted_s5[digit]) <<< (DIGIT_W * digit);
+      end
+    end
+
+    assign main_rounded = MAIN_ROUNDED_W'((weighted + WEIGHTED_W'(1 << (APOD_FRAC - 1)))
         >>> APOD_FRAC);
     assign main_clip = (main_rounded > MAIN_MAX) || (main_rounded < MAIN_MIN);
 
