@@ -32,14 +32,15 @@ module kdb_ctx_setup
   localparam int ODD_W = ROOT_W + 1;
 
   // Pipeline stage of each step, counted from issue
-  localparam int ST_BETA = 3;
-  localparam int ST_DX = 4;
-  localparam int ST_GEO = 7;
-  localparam int ST_SAT = ST_GEO + 1;
-  localparam int ST_ROOT_IN = 9;
-  localparam int ST_APER = 10;
+  localparam int MUL_LAT = 3;
+  localparam int ST_BETA = 1 + MUL_LAT;
+  localparam int ST_DX = 2 + MUL_LAT;
+  localparam int ST_GEO = ST_DX + 1 + MUL_LAT;
+  localparam int ST_SAT = ST_GEO + 2;
+  localparam int ST_ROOT_IN = ST_SAT + 1;
+  localparam int ST_APER = ST_SAT + MUL_LAT;
   localparam int ST_ROOT = ST_ROOT_IN + ROOT_W;
-  localparam int ST_E0 = ST_ROOT + 3;
+  localparam int ST_E0 = ST_ROOT + 1 + MUL_LAT;
   localparam int LAT = ST_E0 + 1;
 
   typedef struct packed {
@@ -274,7 +275,7 @@ module kdb_ctx_setup
       .p_o(prod_scale_z)
   );
 
-  // Stage 3: beta, stage 4: dx and dz
+  // Stage 4: beta, stage 5: dx and dz
   // The rounded-away fraction bits of these sums are left unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [2*TRIG_W:0] beta_sum;
@@ -310,9 +311,9 @@ module kdb_ctx_setup
     dz_q <= DX_W'(dz_sum >>> 33);
   end
 
-  // Stages 5 and 6: rotation, normal and square products
-  logic signed [TRIG_W-1:0] sin_s5;
-  logic signed [TRIG_W-1:0] cos_s5;
+  // Stages 6 to 8: rotation, normal and square products
+  logic signed [TRIG_W-1:0] sin_s6;
+  logic signed [TRIG_W-1:0] cos_s6;
   logic signed [DX_W+TRIG_W-1:0] prod_dx_sin;
   logic signed [DX_W+TRIG_W-1:0] prod_dz_cos;
   logic signed [DX_W+TRIG_W-1:0] prod_dz_sin;
@@ -323,8 +324,8 @@ module kdb_ctx_setup
   logic signed [2*DX_W-1:0] prod_dz_dz;
 
   always_ff @(posedge clk) begin
-    sin_s5 <= desc_q.beam[side_q[ST_DX].beam].dir_sin;
-    cos_s5 <= desc_q.beam[side_q[ST_DX].beam].dir_cos;
+    sin_s6 <= desc_q.beam[side_q[ST_DX].beam].dir_sin;
+    cos_s6 <= desc_q.beam[side_q[ST_DX].beam].dir_cos;
   end
 
   kdb_setup_mul #(
@@ -333,7 +334,7 @@ module kdb_ctx_setup
   ) u_mul_dx_sin (
       .clk(clk),
       .a_i(dx_q),
-      .b_i(sin_s5),
+      .b_i(sin_s6),
       .p_o(prod_dx_sin)
   );
 
@@ -343,7 +344,7 @@ module kdb_ctx_setup
   ) u_mul_dz_cos (
       .clk(clk),
       .a_i(dz_q),
-      .b_i(cos_s5),
+      .b_i(cos_s6),
       .p_o(prod_dz_cos)
   );
 
@@ -353,7 +354,7 @@ module kdb_ctx_setup
   ) u_mul_dz_sin (
       .clk(clk),
       .a_i(dz_q),
-      .b_i(sin_s5),
+      .b_i(sin_s6),
       .p_o(prod_dz_sin)
   );
 
@@ -363,7 +364,7 @@ module kdb_ctx_setup
   ) u_mul_dx_cos (
       .clk(clk),
       .a_i(dx_q),
-      .b_i(cos_s5),
+      .b_i(cos_s6),
       .p_o(prod_dx_cos)
   );
 
@@ -407,34 +408,70 @@ module kdb_ctx_setup
       .p_o(prod_dz_dz)
   );
 
-  // Stage 7: round a, l, alpha and c
-  localparam int ROT_W = DX_W + TRIG_W + 1;
+  // Stages 9 and 10: round a, l, alpha and c
   localparam int SQ_W = 2 * DX_W + 1;
+  localparam int ROT_CUT = 30;
+  localparam int SQ_CUT = 33;
+  localparam int CARRY_W = 2;
+  localparam int ROT_LO_W = ROT_CUT + CARRY_W;
+  localparam int SQ_LO_W = SQ_CUT + CARRY_W;
+  localparam int SQ_HI_W = SQ_W - SQ_CUT;
 
-  logic signed [ROT_W-1:0] a_sum;
-  logic signed [ROT_W-1:0] lat_sum;
-  logic signed [ROT_W-1:0] alpha_sum;
+  // The low sums carry into the high sums a cycle later, and their
+  // rounded-away bits are left unused
+  logic signed [DX_W+TRIG_W-1:0] not_dx_cos;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [SQ_W-1:0] c_sum;
+  logic [ROT_LO_W-1:0] a_lo;
+  logic [ROT_LO_W-1:0] lat_lo;
+  logic [ROT_LO_W-1:0] alpha_lo;
+  logic [SQ_LO_W-1:0] c_lo;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [LRAW_W-1:0] a_hi_q;
+  logic signed [LRAW_W-1:0] lat_hi_q;
+  logic signed [LRAW_W-1:0] alpha_hi_q;
+  logic [SQ_HI_W-1:0] c_hi_q;
+  logic [CARRY_W-1:0] a_carry_q;
+  logic [CARRY_W-1:0] lat_carry_q;
+  logic [CARRY_W-1:0] alpha_carry_q;
+  logic [CARRY_W-1:0] c_carry_q;
+  logic [SQ_CUT-17:0] c_lo_q;
   logic signed [LRAW_W-1:0] a_raw_q;
   logic signed [LRAW_W-1:0] lat_raw_q;
   logic signed [LRAW_W-1:0] alpha_raw_q;
   logic [SQ_W-17:0] c_raw_q;
 
-  assign a_sum = ROT_W'(prod_dx_sin) + ROT_W'(prod_dz_cos) + ROT_W'(1 <<< 29);
-  assign lat_sum = ROT_W'(prod_dz_sin) - ROT_W'(prod_dx_cos) + ROT_W'(1 <<< 29);
-  assign alpha_sum = ROT_W'(prod_dx_nx) + ROT_W'(prod_dz_nz) + ROT_W'(1 <<< 29);
-  assign c_sum = SQ_W'(prod_dx_dx) + SQ_W'(prod_dz_dz) + SQ_W'(1 <<< 15);
+  // The difference for l adds the complement and one
+  assign not_dx_cos = ~prod_dx_cos;
+
+  assign a_lo = ROT_LO_W'(prod_dx_sin[ROT_CUT-1:0]) + ROT_LO_W'(prod_dz_cos[ROT_CUT-1:0])
+              + ROT_LO_W'(1 <<< 29);
+  assign lat_lo = ROT_LO_W'(prod_dz_sin[ROT_CUT-1:0]) + ROT_LO_W'(not_dx_cos[ROT_CUT-1:0])
+                + ROT_LO_W'((1 <<< 29) + 1);
+  assign alpha_lo = ROT_LO_W'(prod_dx_nx[ROT_CUT-1:0]) + ROT_LO_W'(prod_dz_nz[ROT_CUT-1:0])
+                  + ROT_LO_W'(1 <<< 29);
+  assign c_lo = SQ_LO_W'(prod_dx_dx[SQ_CUT-1:0]) + SQ_LO_W'(prod_dz_dz[SQ_CUT-1:0])
+              + SQ_LO_W'(1 <<< 15);
 
   always_ff @(posedge clk) begin
-    a_raw_q     <= LRAW_W'(a_sum >>> 30);
-    lat_raw_q   <= LRAW_W'(lat_sum >>> 30);
-    alpha_raw_q <= LRAW_W'(alpha_sum >>> 30);
-    c_raw_q     <= c_sum[SQ_W-1:16];
+    a_hi_q        <= LRAW_W'(prod_dx_sin >>> ROT_CUT) + LRAW_W'(prod_dz_cos >>> ROT_CUT);
+    lat_hi_q      <= LRAW_W'(prod_dz_sin >>> ROT_CUT) + LRAW_W'(not_dx_cos >>> ROT_CUT);
+    alpha_hi_q    <= LRAW_W'(prod_dx_nx >>> ROT_CUT) + LRAW_W'(prod_dz_nz >>> ROT_CUT);
+    c_hi_q        <= SQ_HI_W'(prod_dx_dx >>> SQ_CUT) + SQ_HI_W'(prod_dz_dz >>> SQ_CUT);
+    a_carry_q     <= a_lo[ROT_CUT+:CARRY_W];
+    lat_carry_q   <= lat_lo[ROT_CUT+:CARRY_W];
+    alpha_carry_q <= alpha_lo[ROT_CUT+:CARRY_W];
+    c_carry_q     <= c_lo[SQ_CUT+:CARRY_W];
+    c_lo_q        <= c_lo[SQ_CUT-1:16];
   end
 
-  // Stage 8: saturate, and start the aperture product
+  always_ff @(posedge clk) begin
+    a_raw_q     <= a_hi_q + LRAW_W'(a_carry_q);
+    lat_raw_q   <= lat_hi_q + LRAW_W'(lat_carry_q);
+    alpha_raw_q <= alpha_hi_q + LRAW_W'(alpha_carry_q);
+    c_raw_q     <= {c_hi_q + SQ_HI_W'(c_carry_q), c_lo_q};
+  end
+
+  // Stage 11: saturate, and start the aperture product
   logic signed [GEO_W-1:0] a_sat;
   logic signed [GEO_W-1:0] alpha_sat;
   logic [C_W-1:0] c_sat;
@@ -474,7 +511,7 @@ module kdb_ctx_setup
       .p_o(prod_aper)
   );
 
-  // Stage 10: lambda, or the fixed window index and aperture
+  // Stage 14: lambda, or the fixed window index and aperture
   localparam int APROD_W = LRAW_W + APER_W;
 
   /* verilator lint_off UNUSEDSIGNAL */
