@@ -442,8 +442,7 @@ A shared unit computes the reciprocal of the output index,
 In F-number mode (``ap_fixed`` = 0), with F_i the F-number times 2^12 and
 l_i the lateral offset times 2^16, setup computes the scaled offset
 λ = rnd(F_i·l_i, 18), which is 4F·l in units of 1/256 sample. The context
-is inside the aperture
-when |λ| ≤ 256·n, and its window index is
+is inside the aperture when |λ| ≤ 256·n, and its window index is
 
   w = clamp(64 + floor(λ·r(n) / 2^34), 0, 127).
 
