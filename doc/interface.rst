@@ -508,7 +508,8 @@ ignores its input. A slice compares the upstream valid, tag and first flag
 with its own in the first beat of each period in which either is valid. If
 they disagree, it treats the upstream as zero for the whole period, marks the
 period and sets ``cascade``. A slice with no output of its own in that
-period sends nothing downstream (valid low). Each slice ORs its own line mark into the mark
+period sends nothing downstream (valid low). A dropped line's turn is sent
+with zero sums, the first flag and the mark. Each slice ORs its own line mark into the mark
 bit. The terminal slice also drives its cascade output.
 
 Coherence weighting

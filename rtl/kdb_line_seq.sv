@@ -220,7 +220,7 @@ module kdb_line_seq
         period_o.tag.first   <= out_valid && head_first;
         period_o.tag.last    <= out_last;
         period_o.tag.drop    <= turn_drop;
-        period_o.tag.mark    <= mark_q[head] || (head_closing && truncate);
+        period_o.tag.mark    <= mark_q[head] || (head_closing && truncate) || turn_drop;
         period_o.tag.entry   <= 3'(head);
         period_o.tag.line_id <= desc_q[head].line_id;
         period_o.tag.n       <= turn_drop ? '0 : head_n_q[IDX_W-1:0];
@@ -450,6 +450,7 @@ module kdb_line_seq
     if (!rst_n) begin
       table_use_o <= '0;
     end else begin
+      table_use_o.lines    <= 4'(line_count);
       table_use_o.any      <= queue_count != '0 || line_count != '0;
       table_use_o.win_bank <= '0;
       table_use_o.fir_bank <= '0;

@@ -112,16 +112,14 @@ package kdb_pkg;
   } kdb_table_e;
 
   typedef struct packed {
-    logic             valid;
-    logic             write;
-    kdb_table_e       table_sel;
-    logic [9:0]       index;
+    logic              valid;
+    logic              write;
+    kdb_table_e        table_sel;
+    logic [9:0]        index;
     logic [APB_DW-1:0] wdata;
   } kdb_tab_req_t;
 
-  typedef struct packed {
-    logic [APB_DW-1:0] rdata;
-  } kdb_tab_rsp_t;
+  typedef struct packed {logic [APB_DW-1:0] rdata;} kdb_tab_rsp_t;
 
   // Element table entry
   typedef struct packed {
@@ -165,19 +163,19 @@ package kdb_pkg;
 
   // Line parameters held in the line table while a line is in flight
   typedef struct packed {
-    logic [LINE_ID_W-1:0]                   line_id;
-    logic [2:0]                             beams;
-    logic                                   win_bank;
-    logic                                   fir_bank;
-    logic                                   coh_en;
-    logic [5:0]                             coh_window;
-    logic [WEIGHT_W-1:0]                    coh_eps;
-    logic [4:0]                             decim;
-    logic [3:0]                             gain_shift;
-    logic [4:0]                             cic_shift;
-    logic [NCO_W-1:0]                       nco_inc;
-    logic [MAX_BEAMS-1:0][NCO_W-1:0]        nco_phase;
-    logic [MAX_BEAMS-1:0][T_START_W-1:0]    t_start;
+    logic [LINE_ID_W-1:0]                line_id;
+    logic [2:0]                          beams;
+    logic                                win_bank;
+    logic                                fir_bank;
+    logic                                coh_en;
+    logic [5:0]                          coh_window;
+    logic [WEIGHT_W-1:0]                 coh_eps;
+    logic [4:0]                          decim;
+    logic [3:0]                          gain_shift;
+    logic [4:0]                          cic_shift;
+    logic [NCO_W-1:0]                    nco_inc;
+    logic [MAX_BEAMS-1:0][NCO_W-1:0]     nco_phase;
+    logic [MAX_BEAMS-1:0][T_START_W-1:0] t_start;
   } kdb_line_t;
 
   // Output tag that follows every output sample through the datapath
@@ -217,25 +215,25 @@ package kdb_pkg;
 
   // Context constants, written by setup into the shadow set
   typedef struct packed {
-    logic                        enabled;
-    logic                        dax_b;
-    logic                        ap_fixed;
-    logic                        fixed_active;
-    logic [WIN_IDX_W-1:0]        fixed_idx;
-    logic signed [GEO_W-1:0]     a;
-    logic signed [LAT_W-1:0]     lat;
-    logic signed [GEO_W-1:0]     alpha;
-    logic signed [BETA_W-1:0]    beta;
-    logic [D_W-1:0]              d0;
-    logic signed [E_W-1:0]       e0;
+    logic                     enabled;
+    logic                     dax_b;
+    logic                     ap_fixed;
+    logic                     fixed_active;
+    logic [WIN_IDX_W-1:0]     fixed_idx;
+    logic signed [GEO_W-1:0]  a;
+    logic signed [LAT_W-1:0]  lat;
+    logic signed [GEO_W-1:0]  alpha;
+    logic signed [BETA_W-1:0] beta;
+    logic [D_W-1:0]           d0;
+    logic signed [E_W-1:0]    e0;
   } kdb_ctx_const_t;
 
   typedef struct packed {
-    logic           valid;
-    logic           set_sel;
-    logic [4:0]     lane;
+    logic              valid;
+    logic              set_sel;
+    logic [4:0]        lane;
     logic [SLOT_W-1:0] slot;
-    kdb_ctx_const_t data;
+    kdb_ctx_const_t    data;
   } kdb_ctx_wr_t;
 
   // Setup request from the sequencer and its completion
@@ -263,12 +261,12 @@ package kdb_pkg;
 
   // Sample buffer to interpolation, one per lane
   typedef struct packed {
-    logic                                 valid;
-    logic [TAPS-1:0][SAMPLE_W-1:0]        taps;
-    logic [PHASE_W-1:0]                   phase;
-    logic                                 active;
-    logic [WIN_IDX_W-1:0]                 win_idx;
-    logic                                 dax_b;
+    logic                          valid;
+    logic [TAPS-1:0][SAMPLE_W-1:0] taps;
+    logic [PHASE_W-1:0]            phase;
+    logic                          active;
+    logic [WIN_IDX_W-1:0]          win_idx;
+    logic                          dax_b;
   } kdb_tap_rsp_t;
 
   // Interpolation to summation, one per lane
@@ -281,11 +279,11 @@ package kdb_pkg;
 
   // Final beam sums per output sample
   typedef struct packed {
-    logic                                    valid;
-    kdb_out_tag_t                            tag;
-    logic [MAX_BEAMS-1:0][SUM_W-1:0]         main;
-    logic [MAX_BEAMS-1:0][SUM_W-1:0]         dax_a;
-    logic [MAX_BEAMS-1:0][SUM_W-1:0]         dax_b;
+    logic                            valid;
+    kdb_out_tag_t                    tag;
+    logic [MAX_BEAMS-1:0][SUM_W-1:0] main;
+    logic [MAX_BEAMS-1:0][SUM_W-1:0] dax_a;
+    logic [MAX_BEAMS-1:0][SUM_W-1:0] dax_b;
   } kdb_sum_t;
 
   // Weighted main sums per output sample
@@ -315,16 +313,16 @@ package kdb_pkg;
 
   // Sticky flag bit positions
   typedef enum int unsigned {
-    FLAG_TRIG_EMPTY  = 0,
-    FLAG_TRIG_FULL   = 1,
-    FLAG_ABORT       = 2,
-    FLAG_CASCADE     = 3,
-    FLAG_SETUP_LATE  = 4,
-    FLAG_SPACING     = 5,
-    FLAG_CLAMP       = 6,
-    FLAG_SATURATE    = 7,
-    FLAG_FIFO_FULL   = 8,
-    FLAG_LINE_DROP   = 9
+    FLAG_TRIG_EMPTY = 0,
+    FLAG_TRIG_FULL  = 1,
+    FLAG_ABORT      = 2,
+    FLAG_CASCADE    = 3,
+    FLAG_SETUP_LATE = 4,
+    FLAG_SPACING    = 5,
+    FLAG_CLAMP      = 6,
+    FLAG_SATURATE   = 7,
+    FLAG_FIFO_FULL  = 8,
+    FLAG_LINE_DROP  = 9
   } kdb_flag_e;
 
   localparam int FLAGS = 10;
@@ -340,8 +338,9 @@ package kdb_pkg;
     logic             line_dropped;
   } kdb_evt_t;
 
-  // Tables held by queued or in-flight lines
+  // Line table occupancy and tables held by queued or in-flight lines
   typedef struct packed {
+    logic [3:0] lines;
     logic       any;
     logic [1:0] win_bank;
     logic [1:0] fir_bank;

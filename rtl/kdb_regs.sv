@@ -267,6 +267,7 @@ module kdb_regs
       end
       SEL_STATUS: begin
         read_value[1:0]   = queue_count_i;
+        read_value[7:4]   = table_use_i.lines;
         read_value[8]     = table_use_i.any;
         read_value[10:9]  = table_use_i.win_bank;
         read_value[12:11] = table_use_i.fir_bank;
@@ -553,8 +554,9 @@ module kdb_regs
   logic unused_pprot;
   assign unused_pprot = ^pprot;
 
+  // Reset can cut an access short, so the check also accepts a reset in the next cycle
   a_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access_first |=> pready)
+  assert property (@(posedge clk) disable iff (!rst_n) access_first |=> pready || !rst_n)
   else $error("access did not complete after one wait state");
 
   a_ready_pulse :

@@ -50,6 +50,7 @@ REGISTERS = {
         'stride': 0x0,
         'fields': [
             {'name': 'queue_count', 'lsb': 0, 'width': 2, 'reset': 0, 'min': None, 'max': None},
+            {'name': 'lines', 'lsb': 4, 'width': 4, 'reset': 0, 'min': None, 'max': None},
             {'name': 'any_in_use', 'lsb': 8, 'width': 1, 'reset': 0, 'min': None, 'max': None},
             {'name': 'win_in_use', 'lsb': 9, 'width': 2, 'reset': 0, 'min': None, 'max': None},
             {'name': 'fir_in_use', 'lsb': 11, 'width': 2, 'reset': 0, 'min': None, 'max': None},

@@ -131,6 +131,7 @@ module tb_kdb_line_seq;
 
   function automatic kdb_use_t model_use();
     kdb_use_t value = '0;
+    value.lines = 4'(lines.size());
     value.any = queue_m.size() != 0 || lines.size() != 0;
     foreach (queue_m[q]) begin
       value.win_bank[queue_m[q].win_bank] = 1'b1;
@@ -382,7 +383,7 @@ module tb_kdb_line_seq;
           exp_period.tag.first = n == 0;
           exp_period.tag.last = turn || last;
           exp_period.tag.drop = turn;
-          exp_period.tag.mark = lines[head].mark;
+          exp_period.tag.mark = lines[head].mark || turn;
           exp_period.tag.line_id = LINE_ID_W'(lines[head].id);
           exp_period.tag.n = IDX_W'(n);
           exp_period.m = LSAMPLE_W'(m);

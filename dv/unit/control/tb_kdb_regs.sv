@@ -539,7 +539,7 @@ module tb_kdb_regs;
 
     begin_test("table_protection");
     index = table_writes;
-    table_use = '{any: 1'b1, win_bank: 2'b10, fir_bank: 2'b01};
+    table_use = '{lines: 4'd0, any: 1'b1, win_bank: 2'b10, fir_bank: 2'b01};
     write_reg(12'h400, 32'h1, 1'b1);
     write_reg(12'hC00, 32'h1, 1'b1);
     write_reg(12'hA00, 32'h1, 1'b1);
@@ -550,7 +550,7 @@ module tb_kdb_regs;
     expect_reg(12'hA00, 32'h0);
     expect_reg(12'h400, 32'h0);
     expect_reg(12'h800, 32'h1);
-    table_use = '{any: 1'b1, win_bank: 2'b01, fir_bank: 2'b10};
+    table_use = '{lines: 4'd0, any: 1'b1, win_bank: 2'b01, fir_bank: 2'b10};
     write_reg(12'h804, 32'h1, 1'b1);
     write_reg(12'hA04, 32'h1, 1'b0);
     write_reg(12'hD84, 32'h1, 1'b1);
@@ -564,8 +564,8 @@ module tb_kdb_regs;
 
     begin_test("status");
     queue_count = 2'd2;
-    table_use   = '{any: 1'b1, win_bank: 2'b11, fir_bank: 2'b10};
-    expect_reg(12'h00C, 32'h0000_1702);
+    table_use   = '{lines: 4'd6, any: 1'b1, win_bank: 2'b11, fir_bank: 2'b10};
+    expect_reg(12'h00C, 32'h0000_1762);
     queue_count = 2'd0;
     table_use   = '0;
     end_test();
