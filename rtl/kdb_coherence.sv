@@ -218,7 +218,9 @@ module kdb_coherence
     end
   end
 
-  // Output sample of this tick and its window
+  // Output sample of this tick and its window. A tick without a sample names
+  // a table entry that may hold no line, so its window and epsilon are not
+  // read: its window holds only zeros of its own segment at any width.
   meta_t                out_meta;
   logic  [ INDEX_W-1:0] out_half;
   logic                 out_weigh;
@@ -233,9 +235,9 @@ module kdb_coherence
       out_eps   <= '0;
     end else if (sum_i.valid) begin
       out_meta  <= meta_out;
-      out_half  <= window_half(line_out.coh_window[5:1]);
-      out_weigh <= enable_i && line_out.coh_en && meta_out.sample;
-      out_eps   <= line_out.coh_eps;
+      out_half  <= meta_out.sample ? window_half(line_out.coh_window[5:1]) : INDEX_W'(HALF_MIN);
+      out_weigh <= meta_out.sample && enable_i && line_out.coh_en;
+      out_eps   <= meta_out.sample ? line_out.coh_eps : '0;
     end
   end
 

@@ -59,13 +59,16 @@ def weighted_main(main, w):
     return sat((main * w + (1 << 14)) >> 15, 32)
 
 
-def draw_line_table(rng):
+def draw_line_table(rng, unwritten):
+    """Line table; the last unwritten entries hold no line (None)."""
     table = []
     windows = [4, 16, 32, 4, 16, 32, rng.randrange(2, 17) * 2, rng.randrange(2, 17) * 2]
     for entry in range(ENTRIES):
         eps = rng.choice([0, 0, 1000, 16384, 32768, rng.randrange(0, WEIGHT_ONE + 1)])
         coh_en = 0 if entry == 5 else 1
         table.append({"window": windows[entry], "eps": eps, "coh_en": coh_en})
+    for entry in range(ENTRIES - unwritten, ENTRIES):
+        table[entry] = None
     return table
 
 
@@ -96,8 +99,20 @@ def draw_sums(rng, style, count, beams):
     return rows
 
 
-def draw_stream(rng, ticks, beams):
-    """Ticks of lines, idle gaps and dropped turns, each with its sums."""
+def idle_tick(rng, beams, entry):
+    row = [(rng.randrange(-(1 << 31), 1 << 31), rng.randrange(-(1 << 20), 1 << 20),
+            rng.randrange(-(1 << 20), 1 << 20)) for _ in range(beams)]
+    return {"valid": 0, "first": 0, "last": 0, "drop": 0, "mark": 0, "entry": entry,
+            "line_id": 0, "n": 0, "sums": row, "line": None}
+
+
+def draw_stream(rng, ticks, beams, unwritten, tail):
+    """Ticks of lines, idle gaps and dropped turns, each with its sums.
+
+    With unwritten entries, lines use only the written ones and idle ticks
+    name any entry, as the sequencer's next slot may hold no line yet. A tail
+    of idle ticks follows the last line.
+    """
     stream = []
     line_id = 0
     entry = 0
@@ -106,12 +121,9 @@ def draw_stream(rng, ticks, beams):
         kind = rng.choices(["line", "gap", "drop"], weights=[8, 2, 1])[0]
         if kind == "gap":
             for _ in range(rng.randrange(1, 6)):
-                row = [(rng.randrange(-(1 << 31), 1 << 31), rng.randrange(-(1 << 20), 1 << 20),
-                        rng.randrange(-(1 << 20), 1 << 20)) for _ in range(beams)]
-                stream.append({"valid": 0, "first": 0, "last": 0, "drop": 0, "mark": 0,
-                               "entry": 0, "line_id": 0, "n": 0, "sums": row, "line": None})
+                stream.append(idle_tick(rng, beams, rng.randrange(ENTRIES) if unwritten else 0))
             continue
-        entry = (entry + 1) % ENTRIES
+        entry = (entry + 1) % (ENTRIES - unwritten)
         line_id = (line_id + 1) % 256
         if kind == "drop":
             row = [(0, rng.randrange(-(1 << 20), 1 << 20), rng.randrange(-(1 << 20), 1 << 20))
@@ -128,6 +140,8 @@ def draw_stream(rng, ticks, beams):
             stream.append({"valid": 1, "first": int(n == 0), "last": int(n == length - 1),
                            "drop": 0, "mark": mark, "entry": entry, "line_id": line_id,
                            "n": n, "sums": rows[n], "line": line})
+    for _ in range(tail):
+        stream.append(idle_tick(rng, beams, ENTRIES - 1 if unwritten else 0))
     return stream
 
 
@@ -175,18 +189,26 @@ def main():
     parser.add_argument("--ticks", type=int, default=2000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--enable", type=int, default=1)
+    parser.add_argument("--unwritten", type=int, default=0,
+                        help="last line table entries that hold no line")
+    parser.add_argument("--tail", type=int, default=0, help="idle ticks after the last line")
     parser.add_argument("--out", required=True, help="output folder")
     args = parser.parse_args()
 
     rng = random.Random(args.seed)
-    table = draw_line_table(rng)
-    stream = draw_stream(rng, args.ticks, args.beams)
+    if not 0 <= args.unwritten < ENTRIES:
+        parser.error("--unwritten must leave at least one entry")
+    table = draw_line_table(rng, args.unwritten)
+    stream = draw_stream(rng, args.ticks, args.beams, args.unwritten, args.tail)
     outputs = expected_outputs(stream, table, args.beams, args.enable)
     os.makedirs(args.out, exist_ok=True)
 
     with open(os.path.join(args.out, "line_table.txt"), "w", encoding="ascii") as handle:
         for params in table:
-            handle.write(f"{params['window']} {params['eps']} {params['coh_en']}\n")
+            if params is None:
+                handle.write("-1 -1 -1\n")
+            else:
+                handle.write(f"{params['window']} {params['eps']} {params['coh_en']}\n")
 
     with open(os.path.join(args.out, "stimulus.txt"), "w", encoding="ascii") as handle:
         for tick in stream:

@@ -80,6 +80,11 @@ module tb_coherence;
     if (file == 0) $fatal(1, "cannot open %s/line_table.txt", DATA_DIR);
     for (int entry = 0; entry < CFG.line_entries; entry++) begin
       if ($fscanf(file, "%d %d %d", window, eps, coh_en) != 3) $fatal(1, "bad line table");
+      // An entry that holds no line stays unknown, as in the sequencer
+      if (window < 0) begin
+        line_tab[entry] = 'x;
+        continue;
+      end
       line_tab[entry].line_id    = LINE_ID_W'(entry);
       line_tab[entry].coh_window = 6'(window);
       line_tab[entry].coh_eps    = WEIGHT_W'(eps);

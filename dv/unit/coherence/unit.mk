@@ -9,8 +9,11 @@ COH_BUILD := build/coherence
 COH_SEED ?= 1
 COH_TICKS ?= 3000
 
-# Runs as name:layout:enable:seed offset
-COH_RUNS := product:0:1:0 product_seed2:0:1:1 layout:1:1:2 product_off:0:0:3
+# Runs as name:layout:enable:seed offset:idle. An idle run leaves two line
+# table entries unknown, lets idle ticks name them and ends on idle ticks.
+COH_RUNS := product:0:1:0:0 product_seed2:0:1:1:0 layout:1:1:2:0 product_off:0:0:3:0 \
+  layout_idle:1:0:4:1 product_idle:0:1:5:1
+COH_IDLE_ARGS := --unwritten 2 --tail 32
 
 UNIT_TESTS += test-coherence
 
@@ -34,19 +37,22 @@ test-coherence:
 	grep -E "checked|passed" $(COH_BUILD)/rsqrt.log || true; \
 	for run in $(COH_RUNS); do \
 	  name=$${run%%:*}; rest=$${run#*:}; layout=$${rest%%:*}; rest=$${rest#*:}; \
-	  enable=$${rest%%:*}; offset=$${rest#*:}; seed=$$(($(COH_SEED) + offset)); \
+	  enable=$${rest%%:*}; rest=$${rest#*:}; offset=$${rest%%:*}; idle=$${rest#*:}; \
+	  seed=$$(($(COH_SEED) + offset)); idle_args=; \
+	  if [ $$idle = 1 ]; then idle_args="$(COH_IDLE_ARGS)"; fi; \
 	  beams=4; if [ $$layout = 1 ]; then beams=2; fi; \
-	  echo "test-coherence: $$name, $$beams beams, enable $$enable, seed $$seed"; \
+	  echo "test-coherence: $$name, $$beams beams, enable $$enable, seed $$seed, idle $$idle"; \
 	  python3 $(COH_DIR)/coh_model.py --beams $$beams --ticks $(COH_TICKS) --seed $$seed \
-	    --enable $$enable --out $(COH_BUILD)/$$name || status=1; \
+	    --enable $$enable $$idle_args --out $(COH_BUILD)/$$name || status=1; \
 	  $(SIM_SV) $(SIM_SV_FLAGS) -G LAYOUT=$$layout -G ENABLE=$$enable -G SEED=$$seed \
 	    -G DATA_DIR='"$(COH_BUILD)/'$$name'"' $(COH_RTL) $(COH_DIR)/tb_coherence.sv \
 	    --top tb_coherence --seed $$seed > $(COH_BUILD)/$$name.log 2>&1 \
 	    || { status=1; extra=$$((extra + 1)); echo "$$name: simulator reported an error"; }; \
 	  grep -E "checked|passed|rror" $(COH_BUILD)/$$name.log | tail -n 4 || true; \
 	done; \
-	cat $(COH_BUILD)/*.log | awk -v extra=$$extra '/^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3; n++} \
-	  END {f += extra; if (n != 6) f++; print p + 0 " passed, " f " failed"; exit (f != 0)}' || status=1; \
+	cat $(COH_BUILD)/*.log | awk -v extra=$$extra -v logs=$$(($(words $(COH_RUNS)) + 2)) \
+	  '/^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3; n++} \
+	  END {f += extra; if (n != logs) f++; print p + 0 " passed, " f " failed"; exit (f != 0)}' || status=1; \
 	exit $$status
 
 UNIT_COVERAGE += coverage-coherence
