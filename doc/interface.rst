@@ -444,7 +444,12 @@ l_i the lateral offset times 2^16, setup computes the scaled offset
 λ = rnd(F_i·l_i, 18), which is 4F·l in units of 1/256 sample. The context
 is inside the aperture when |λ| ≤ 256·n, and its window index is
 
-  w = clamp(64 + floor(λ·r(n) / 2^34), 0, 127).
+  w = clamp(64 + floor(λ / (4n)), 0, 127),
+
+which is exact. At n = 0 the index is 64, and only a context with λ = 0 is
+inside the aperture. The hardware estimates the quotient from |λ|·r(n) / 2^34
+and corrects it by one where the estimate falls short, so that no divider is
+needed.
 
 In fixed-aperture mode (``ap_fixed`` = 1), with h⁻¹ from
 ``DESC_INV_APERTURE`` in Q1.31, setup computes ν = l_i·h⁻¹_i (exact, 47
