@@ -513,23 +513,25 @@ module kdb_ctx_setup
 
   // Stage 14: lambda, or the fixed window index and aperture
   localparam int APROD_W = LRAW_W + APER_W;
+  localparam int LAMBDA_CUT = 18;
+  localparam int LAMBDA_RAW_W = APROD_W - LAMBDA_CUT;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [APROD_W-1:0] lambda_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [APROD_W-23:0] lambda_raw;
+  logic signed [LAMBDA_RAW_W-1:0] lambda_raw;
   logic signed [LAT_W-1:0] lambda_sat;
   logic signed [APROD_W-42:0] nu_index;
   logic [WIN_IDX_W-1:0] nu_idx;
   logic nu_inside;
 
-  assign lambda_sum = prod_aper + APROD_W'(1 <<< 21);
-  assign lambda_raw = lambda_sum[APROD_W-1:22];
+  assign lambda_sum = prod_aper + APROD_W'(1 <<< (LAMBDA_CUT - 1));
+  assign lambda_raw = lambda_sum[APROD_W-1:LAMBDA_CUT];
   assign nu_index   = prod_aper[APROD_W-1:41] + (APROD_W - 41)'(64);
   assign nu_inside  = prod_aper <= (APROD_W'(1) <<< 47) && prod_aper >= -(APROD_W'(1) <<< 47);
 
-  localparam logic signed [APROD_W-23:0] LAMBDA_MAX = (APROD_W - 22)'((64'sd1 <<< (LAT_W - 1)) - 64'sd1);
-  localparam logic signed [APROD_W-23:0] LAMBDA_MIN = -(APROD_W - 22)'(64'sd1 <<< (LAT_W - 1));
+  localparam logic signed [LAMBDA_RAW_W-1:0] LAMBDA_MAX = LAMBDA_RAW_W'((64'sd1 <<< (LAT_W - 1)) - 64'sd1);
+  localparam logic signed [LAMBDA_RAW_W-1:0] LAMBDA_MIN = -LAMBDA_RAW_W'(64'sd1 <<< (LAT_W - 1));
 
   always_comb begin
     lambda_sat = LAT_W'(lambda_raw);

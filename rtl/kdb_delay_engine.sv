@@ -5,7 +5,8 @@ module kdb_delay_engine
 #(
     parameter type req_t = kdb_tap_req_t,
     localparam int STEP_W = E_W + 2,
-    localparam int APER_LIM_W = IDX_W + POS_FRAC + 1,
+    localparam int LAMBDA_FRAC = 8,
+    localparam int APER_LIM_W = IDX_W + LAMBDA_FRAC + 1,
     localparam int POS_EXT_W = POS_W + 2
 ) (
     input  logic                            clk,
@@ -33,9 +34,17 @@ module kdb_delay_engine
   localparam int STEPS = 17;
   localparam int STEP_MIN = -8;
   localparam int MULT_W = D_W + 5;
-  localparam int LAMBDA_W = 20;
+  localparam int LAMBDA_W = 24;
   localparam int G_LO_W = FACE_W / 2;
-  localparam int WPROD_W = LAMBDA_W + RECIP_W + 1;
+  localparam int RECIP_PARTS = 4;
+  localparam int RECIP_PART_W = RECIP_W / RECIP_PARTS;
+  localparam int RECIP_HALF = RECIP_W / 2;
+  localparam int WPART_W = LAMBDA_W + RECIP_PART_W + 1;
+  localparam int WSUM_W = LAMBDA_W + RECIP_HALF + 1;
+  localparam int WLO_W = WSUM_W - RECIP_HALF;
+  localparam int WIN_SHIFT = 34;
+  localparam int WSUM_SHIFT = WIN_SHIFT - RECIP_HALF;
+  localparam int WIDX_W = WSUM_W - WSUM_SHIFT;
 
   // Two constant sets and the running state sit in flops, 3,616 bits a lane and about
   // 116 kbit over the 32 product lanes. Flops let setup write one set while the lane
@@ -63,7 +72,8 @@ module kdb_delay_engine
   logic signed    [   LAT_W-1:0] lat_0;
   logic signed    [LAMBDA_W-1:0] lambda_0;
 
-  // Saturate lambda to 20 bits, which keeps every window index exact
+  // Saturate lambda to 24 bits. An active lambda is at most 256 n, below 2^22, and a
+  // saturated one still gives an index beyond the table, so every index stays exact.
   localparam logic signed [LAT_W-1:0] LAMBDA_MAX = LAT_W'((1 <<< (LAMBDA_W - 1)) - 1);
 
   assign lat_0 = const_q[visit_set_i][visit_slot_i].lat;
@@ -113,13 +123,12 @@ module kdb_delay_engine
   logic signed [        LAT_W-1:0] limit_1;
   logic        [          D_W-1:0] d_2;
   logic signed [       STEP_W-1:0] sum_2;
-  logic signed [       MULT_W-1:0] mult_2     [STEPS];
+  logic signed [       MULT_W-1:0] mult_2   [      STEPS];
   logic        [         G_LO_W:0] g_lo_2;
   logic        [FACE_W-G_LO_W-1:0] g_hi_2;
   logic signed [       FACE_W-1:0] beta_1;
   logic                            inside_2;
-  logic signed [    LAMBDA_W+16:0] wprod_hi_2;
-  logic signed [    LAMBDA_W+16:0] wprod_lo_2;
+  logic signed [      WPART_W-1:0] wpart_2  [RECIP_PARTS];
 
   assign limit_1 = LAT_W'({1'b0, step_limit_i});
   assign beta_1  = FACE_W'(const_1.beta);
@@ -155,24 +164,33 @@ module kdb_delay_engine
     g_hi_2 <= g_1[FACE_W-1:G_LO_W] + beta_1[FACE_W-1:G_LO_W];
     inside_2   <= const_1.ap_fixed ? const_1.fixed_active :
         const_1.lat <= limit_1 && const_1.lat >= -limit_1;
-    wprod_hi_2 <= lambda_1 * $signed({1'b0, recip_1[31:16]});
-    wprod_lo_2 <= lambda_1 * $signed({1'b0, recip_1[15:0]});
+    // Window product in four parts, one for each byte of the reciprocal
+    for (int k = 0; k < RECIP_PARTS; k++) begin
+      wpart_2[k] <= lambda_1 * $signed({1'b0, recip_1[k*RECIP_PART_W+:RECIP_PART_W]});
+    end
   end
 
   // Stage 3: trial errors and positions
-  logic                      go_3;
-  logic                      first_3;
-  logic        [ SLOT_W-1:0] slot_3;
-  late_t                     late_3;
-  logic signed [ STEP_W-1:0] e_try_3  [STEPS];
-  logic        [    D_W-1:0] d_try_3  [STEPS];
-  logic                      nonpos_3 [STEPS];
-  logic signed [ FACE_W-1:0] g_3;
-  logic                      inside_3;
-  logic signed [WPROD_W-1:0] wprod_3;
-  logic signed [ FACE_W-1:0] g_sum_2;
+  logic                     go_3;
+  logic                     first_3;
+  logic        [SLOT_W-1:0] slot_3;
+  late_t                    late_3;
+  logic signed [STEP_W-1:0] e_try_3   [STEPS];
+  logic        [   D_W-1:0] d_try_3   [STEPS];
+  logic                     nonpos_3  [STEPS];
+  logic signed [FACE_W-1:0] g_3;
+  logic                     inside_3;
+  logic signed [WSUM_W-1:0] wsum_hi_3;
+  logic signed [ WLO_W-1:0] wsum_lo_3;
+  logic signed [FACE_W-1:0] g_sum_2;
+  // The low half of lambda r_lo is rounded away and left unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [WSUM_W-1:0] wsum_lo_2;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign g_sum_2 = {g_hi_2 + (FACE_W - G_LO_W)'(g_lo_2[G_LO_W]), g_lo_2[G_LO_W-1:0]};
+  assign wsum_lo_2 = (WSUM_W'(wpart_2[1]) <<< RECIP_PART_W) + WSUM_W'(wpart_2[0]);
+
+  assign g_sum_2   = {g_hi_2 + (FACE_W - G_LO_W)'(g_lo_2[G_LO_W]), g_lo_2[G_LO_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,17 +209,18 @@ module kdb_delay_engine
       d_try_3[k]  <= d_2 + D_W'(k + STEP_MIN);
       nonpos_3[k] <= $signed(32'(d_2)) + (k + STEP_MIN) <= 0;
     end
-    g_3      <= first_2 ? FACE_W'(alpha_2) <<< 1 : g_sum_2;
-    inside_3 <= inside_2;
-    wprod_3  <= (WPROD_W'(wprod_hi_2) <<< 16) + WPROD_W'(wprod_lo_2);
+    g_3       <= first_2 ? FACE_W'(alpha_2) <<< 1 : g_sum_2;
+    inside_3  <= inside_2;
+    // lambda r / 2^16 in two parts, lambda r_hi and lambda r_lo / 2^16 rounded down
+    wsum_hi_3 <= (WSUM_W'(wpart_2[3]) <<< RECIP_PART_W) + WSUM_W'(wpart_2[2]);
+    wsum_lo_3 <= WLO_W'(wsum_lo_2 >>> RECIP_HALF);
   end
 
-  // Stage 4: pick the largest step that keeps E non-negative, update the state
+  // Stage 4: pick the largest step that keeps E non-negative, update the state, sum the
+  // window product
   logic        [$clog2(STEPS)-1:0] pick;
   logic        [          D_W-1:0] d_new;
   logic signed [          E_W-1:0] e_new;
-  logic signed [     WPROD_W-31:0] w_shift;
-  logic        [    WIN_IDX_W-1:0] w_new;
 
   always_comb begin
     pick = '0;
@@ -210,19 +229,8 @@ module kdb_delay_engine
         pick = ($clog2(STEPS))'(k);
       end
     end
-    d_new   = first_3 ? late_3.d0 : d_try_3[pick];
-    e_new   = first_3 ? late_3.e0 : E_W'(e_try_3[pick]);
-
-    w_shift = (WPROD_W - 30)'(wprod_3 >>> 30) + (WPROD_W - 30)'(64);
-    if (late_3.ap_fixed) begin
-      w_new = late_3.fixed_idx;
-    end else if (w_shift < 0) begin
-      w_new = '0;
-    end else if (w_shift > (WPROD_W - 30)'(WIN_ENTRIES - 1)) begin
-      w_new = WIN_IDX_W'(WIN_ENTRIES - 1);
-    end else begin
-      w_new = WIN_IDX_W'(w_shift);
-    end
+    d_new = first_3 ? late_3.d0 : d_try_3[pick];
+    e_new = first_3 ? late_3.e0 : E_W'(e_try_3[pick]);
   end
 
   always_ff @(posedge clk) begin
@@ -241,7 +249,9 @@ module kdb_delay_engine
   logic                        limited_4;
   logic                        dax_b_4;
   logic                        otherwise_4;
-  logic        [WIN_IDX_W-1:0] w_4;
+  logic                        ap_fixed_4;
+  logic        [WIN_IDX_W-1:0] fixed_idx_4;
+  logic signed [   WSUM_W-1:0] wsum_4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,10 +269,12 @@ module kdb_delay_engine
     limited_4   <= !first_3 && (pick == '0 || pick == ($clog2(STEPS))'(STEPS - 1));
     dax_b_4     <= late_3.dax_b;
     otherwise_4 <= late_3.enabled && inside_3 && g_3 > 0;
-    w_4         <= w_new;
+    ap_fixed_4  <= late_3.ap_fixed;
+    fixed_idx_4 <= late_3.fixed_idx;
+    wsum_4      <= wsum_hi_3 + WSUM_W'(wsum_lo_3);
   end
 
-  // Stage 5: position and window test
+  // Stage 5: position, window test and window index
   logic                        go_5;
   logic        [   SLOT_W-1:0] slot_5;
   logic                        first_5;
@@ -275,8 +287,24 @@ module kdb_delay_engine
   logic                        otherwise_5;
   logic        [WIN_IDX_W-1:0] w_5;
   logic signed [POS_EXT_W-1:0] d_ext_4;
+  logic signed [   WIDX_W-1:0] w_shift_4;
+  logic        [WIN_IDX_W-1:0] w_new_4;
 
   assign d_ext_4 = POS_EXT_W'(d_4);
+
+  // Window index, floor(lambda r / 2^34) + 64 clamped to the table
+  always_comb begin
+    w_shift_4 = WIDX_W'(wsum_4 >>> WSUM_SHIFT) + WIDX_W'(64);
+    if (ap_fixed_4) begin
+      w_new_4 = fixed_idx_4;
+    end else if (w_shift_4 < 0) begin
+      w_new_4 = '0;
+    end else if (w_shift_4 > WIDX_W'(WIN_ENTRIES - 1)) begin
+      w_new_4 = WIN_IDX_W'(WIN_ENTRIES - 1);
+    end else begin
+      w_new_4 = WIN_IDX_W'(w_shift_4);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,7 +324,7 @@ module kdb_delay_engine
     over_5      <= d_ext_4 > pos_hi_i;
     dax_b_5     <= dax_b_4;
     otherwise_5 <= otherwise_4;
-    w_5         <= w_4;
+    w_5         <= w_new_4;
   end
 
   // Stage 6: clamp and request

@@ -19,7 +19,8 @@ module kdb_delay_gen
 );
 
   localparam int STEP_W = E_W + 2;
-  localparam int APER_LIM_W = IDX_W + POS_FRAC + 1;
+  localparam int LAMBDA_FRAC = 8;
+  localparam int APER_LIM_W = IDX_W + LAMBDA_FRAC + 1;
   localparam int POS_EXT_W = POS_W + 2;
   localparam int BEAMS = CFG.beams;
   localparam int BEAM_IDX_W = BEAMS > 1 ? $clog2(BEAMS) : 1;
@@ -122,7 +123,7 @@ module kdb_delay_gen
     p2_own_open  <= p1_own_open;
     // X grows by 16384 (2n - 1) from output n - 1 to output n
     p2_common    <= (STEP_W'(p1_tag.n) <<< 15) - STEP_W'(16384);
-    p2_limit     <= APER_LIM_W'(p1_tag.n) << POS_FRAC;
+    p2_limit     <= APER_LIM_W'(p1_tag.n) << LAMBDA_FRAC;
     for (int b = 0; b < BEAMS; b++) begin
       p2_base[b] <= POS_EXT_W'($signed(line_tab_i[p1_tag.entry].t_start[b])) +
           (POS_EXT_W'(p1_tag.n) <<< 3);

@@ -131,7 +131,7 @@ def constants(probe, j, b):
         const["fixed_idx"] = min(127, max(0, 64 + (nu >> 41)))
         const["lambda"] = 0
     else:
-        const["lambda"] = (r["fnum"] * const["l"] + (1 << 21)) >> 22
+        const["lambda"] = sat((r["fnum"] * const["l"] + (1 << 17)) >> 18, 26)
     g = 64 * probe.position + j
     const["dax_b"] = (g >> probe.dax_log2g) & 1
     const["enabled"] = b < probe.beams
@@ -174,7 +174,7 @@ def context_table(probe, channels, cfg_beams):
                 table["fixed_active"][s, e] = const["fixed_active"]
                 table["fixed_idx"][s, e] = const["fixed_idx"]
             table["t_start"][s, e] = probe.regs["t_start"][beam[s, e]]
-            assert abs(const["lambda"]) < 2**30 and const["c"] < 2**48
+            assert const["c"] < 2**48
     table["chan"], table["beam"] = chan, beam
     return table
 
@@ -186,7 +186,7 @@ def otherwise_active(probe, table):
     if probe.regs["ap_fixed"]:
         inside = table["fixed_active"]
     else:
-        inside = np.abs(table["lambda"]) <= 16 * n
+        inside = np.abs(table["lambda"]) <= 256 * n
     return (table["enabled"] != 0) & inside & facing
 
 
@@ -206,7 +206,7 @@ def expected(probe, table):
     if probe.regs["ap_fixed"]:
         win = np.broadcast_to(fixed_idx, pos.shape)
     else:
-        win = np.clip(64 + ((table["lambda"] * recip(n)) >> 30), 0, 127)
+        win = np.clip(64 + ((table["lambda"] * recip(n)) >> 34), 0, 127)
     otherwise = otherwise_active(probe, table)
     active = otherwise & ~clamped
     tap0 = (pos_c >> 4) - 1
