@@ -1,0 +1,40 @@
+# Tool commands used by the project Makefile and the unit fragments
+
+# Sources read by the commands below
+RTL_DIR ?= rtl
+RTL_PKG ?= $(RTL_DIR)/kdb_pkg.sv
+MACRO_MODELS ?= $(wildcard $(RTL_DIR)/macros/*.sv)
+
+# SystemVerilog simulator: compiles and runs at once, exits 1 on $error or a failed assertion
+SIM_SV ?= poppy sim
+SIM_SV_FLAGS ?= --timescale 1ns/1ps
+
+# Verilator, for lint and line and branch coverage
+VERILATOR ?= verilator
+
+# Team tools that .ci/run checks for
+TEAM_TOOLS := gatesyn laypnr poppy eqcheck
+TOOL_VERSIONS := gatesyn --version; laypnr -version; poppy --version; eqcheck --version
+
+# Design rule check after elaboration: $(call elab_check,TOP,SOURCES,OUTDIR)
+# SOURCES is "-F list" or "-y folder packages file"
+ELAB_FLAGS := --rules chip --no-latches -D KDB_MACROS +libext+.sv
+elab_check = gatesyn --run-record $(3)/$(1).run.json lint --top $(1) $(ELAB_FLAGS) \
+	$(addprefix --ours ,$(MACRO_MODELS)) --lists $(3)/$(1). $(2)
+
+# Synthesis at the slow corner: $(call synth_run,TOP,FILELIST,SDC,OUTDIR)
+SYNTH_THREADS ?= 2
+synth_run = gatesyn --run-record $(4)/run.json tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS)
+
+# Layout of the synthesized netlist: the stock flow with the router in place of OpenROAD
+PNR_EXE := $(shell command -v laypnr)
+PNR_FLOW_VARS = OPENROAD_EXE=$(PNR_EXE) RUN_RECORD=1
+
+# Equivalence of a netlist with its RTL: $(call equiv_run,TOP,FILELIST,NETLIST,OUTDIR,STAGES)
+equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
+
+# Summary of a synthesis folder: WNS, TNS, worst endpoint by unit, cells and macros
+SYNTH_SUMMARY := python3 tools/synth_summary.py
+
+# cocotb on the simulator: VPI library of the cocotb build that the simulator loads
+SIM_SV_COCOTB_FLAGS ?= -vpi $(shell cocotb-config --lib-name-path vpi icarus)
