@@ -1,0 +1,105 @@
+# Mutant table and operators shared by draw.py and run.py
+
+import os
+import re
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(os.environ.get("MUTANT_TABLE", ROOT / "dv/mutants/table.rst"))
+OPERATORS = ROOT / "dv/mutants/operators.txt"
+COLUMNS = ["Id", "Draw", "File", "Line", "Class", "Operator", "Old text", "New text", "Test", "Result"]
+
+HEADER = """Mutants
+=======
+
+Every row below is a deliberate test bug: a one-line fault in the RTL that a
+test must catch. A script draws the lines with ``shuf`` from a fixed seed,
+half in control logic and half in the datapath, and picks each fault from the
+fixed list in ``dv/mutants/operators.txt``. Mutants are applied only to a copy
+of the tree under ``build/mutants/``, never to the product RTL.
+
+Run ``make mutants`` for every row or ``make mutants-ci`` for the units whose
+own tests pass (listed in ``dv/mutants/ci_targets.txt``). A result of
+``killed`` means that the named test target failed on the mutant.
+``survived`` means that it passed. A build error or a wall-clock time-out
+is never counted as a kill. Later draws only add rows, and a row leaves the
+table only if it does not build or its line is gone.
+
+"""
+
+
+def read_operators():
+    operators = []
+    for line in OPERATORS.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        name, pattern, replacement = line.split("\t")
+        operators.append((name, re.compile(pattern), replacement))
+    return operators
+
+
+def apply_operator(operator, text):
+    # Return the mutated line, or None where the operator does not apply
+    name, pattern, replacement = operator
+    match = pattern.search(text)
+    if not match:
+        return None
+    if replacement == "+1":
+        width, value = int(match.group(1)), int(match.group(2))
+        if value + 1 >= 2**width:
+            return None
+        new = f"{width}'d{value + 1}"
+    elif replacement == "flip":
+        new = "1'b" + ("0" if match.group(1) == "1" else "1")
+    else:
+        new = match.expand(replacement)
+    mutated = text[: match.start()] + new + text[match.end() :]
+    return mutated if mutated != text else None
+
+
+def literal(text):
+    return "``" + text + "``"
+
+
+def unliteral(text):
+    return text[2:-2] if text.startswith("``") and text.endswith("``") else text
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    cells = None
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("   * - "):
+            if cells is not None:
+                rows.append(cells)
+            cells = [line[7:]]
+        elif line.startswith("     - ") and cells is not None:
+            cells.append(line[7:])
+    if cells is not None:
+        rows.append(cells)
+    table = []
+    for cells in rows[1:]:
+        if len(cells) != len(COLUMNS):
+            raise SystemExit(f"table row {cells[0]} has {len(cells)} cells, not {len(COLUMNS)}")
+        row = dict(zip(COLUMNS, cells))
+        for key in ("File", "Old text", "New text", "Test"):
+            row[key] = unliteral(row[key])
+        row["Line"] = int(row["Line"])
+        row["Draw"] = int(row["Draw"])
+        table.append(row)
+    return table
+
+
+def write_table(table):
+    out = [HEADER, ".. list-table::", "   :header-rows: 1", ""]
+    for index, column in enumerate(COLUMNS):
+        out.append(("   * - " if index == 0 else "     - ") + column)
+    for row in table:
+        for index, column in enumerate(COLUMNS):
+            value = row[column]
+            if column in ("File", "Old text", "New text", "Test"):
+                value = literal(value)
+            out.append(("   * - " if index == 0 else "     - ") + str(value))
+    TABLE.write_text("\n".join(out) + "\n")

@@ -1,0 +1,81 @@
+// Layout slice wrapper
+
+module kdb_slice_layout
+  import kdb_pkg::*;
+(
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic [                        1:0]               position,
+    input  logic                                             terminal,
+    input  logic                                             sample_en,
+    input  logic [KDB_CFG_LAYOUT.channels-1:0][SAMPLE_W-1:0] sample_data,
+    input  logic                                             trigger,
+    input  logic                                             cascade_in_valid,
+    input  logic [              CASCADE_W-1:0]               cascade_in_data,
+    input  logic [              LINE_ID_W-1:0]               cascade_in_tag,
+    input  logic                                             cascade_in_first,
+    input  logic                                             cascade_in_mark,
+    output logic                                             cascade_out_valid,
+    output logic [              CASCADE_W-1:0]               cascade_out_data,
+    output logic [              LINE_ID_W-1:0]               cascade_out_tag,
+    output logic                                             cascade_out_first,
+    output logic                                             cascade_out_mark,
+    input  logic                                             s_apb_psel,
+    input  logic                                             s_apb_penable,
+    input  logic                                             s_apb_pwrite,
+    input  logic [                 APB_AW-1:0]               s_apb_paddr,
+    input  logic [                 APB_DW-1:0]               s_apb_pwdata,
+    input  logic [               APB_DW/8-1:0]               s_apb_pstrb,
+    input  logic [                        2:0]               s_apb_pprot,
+    output logic [                 APB_DW-1:0]               s_apb_prdata,
+    output logic                                             s_apb_pready,
+    output logic                                             s_apb_pslverr,
+    output logic                                             m_axis_tvalid,
+    input  logic                                             m_axis_tready,
+    output logic [                 2*IQ_W-1:0]               m_axis_tdata,
+    output logic [                 BEAM_W-1:0]               m_axis_tid,
+    output logic [                        1:0]               m_axis_tuser,
+    output logic                                             m_axis_tlast,
+    output logic                                             irq
+);
+
+  kdb_slice #(
+      .CFG(KDB_CFG_LAYOUT)
+  ) u_slice (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .position         (position),
+      .terminal         (terminal),
+      .sample_en        (sample_en),
+      .sample_data      (sample_data),
+      .trigger          (trigger),
+      .cascade_in_valid (cascade_in_valid),
+      .cascade_in_data  (cascade_in_data),
+      .cascade_in_tag   (cascade_in_tag),
+      .cascade_in_first (cascade_in_first),
+      .cascade_in_mark  (cascade_in_mark),
+      .cascade_out_valid(cascade_out_valid),
+      .cascade_out_data (cascade_out_data),
+      .cascade_out_tag  (cascade_out_tag),
+      .cascade_out_first(cascade_out_first),
+      .cascade_out_mark (cascade_out_mark),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_pstrb      (s_apb_pstrb),
+      .s_apb_pprot      (s_apb_pprot),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .m_axis_tvalid    (m_axis_tvalid),
+      .m_axis_tready    (m_axis_tready),
+      .m_axis_tdata     (m_axis_tdata),
+      .m_axis_tid       (m_axis_tid),
+      .m_axis_tuser     (m_axis_tuser),
+      .m_axis_tlast     (m_axis_tlast),
+      .irq              (irq)
+  );
+
+endmodule
