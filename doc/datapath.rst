@@ -23,8 +23,8 @@ Units
    * - ``kdb_ctx_setup``
      - Element table, per-line context constants with an integer square root
    * - ``kdb_delay_gen``, ``kdb_delay_engine``
-     - 32 lanes of delay tracking, shared reciprocal, clamp, aperture,
-       window index and facing test
+     - 32 lanes of delay tracking, clamp, aperture, window index by
+       restoring division, and facing test
    * - ``kdb_sample_buf``
      - 1,024-sample ring per channel in two banks of 4-sample words, write
        staging, tap selection, zero substitution

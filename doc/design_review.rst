@@ -74,8 +74,8 @@ runs in CI today.
      - The delay invariant has no solution at D = 0. With the beam origin
        on an element, c = 0, D0 = 0 and E0 = −1, which breaks 0 ≤ E < 8D.
      - minor
-     - E is signed and the invariant for D = 0 is E < 0. The shared
-       reciprocal is 0 at n = 0.
+     - E is signed and the invariant for D = 0 is E < 0. The window index
+       at n = 0 is defined as the centre of the table.
      - Delay generator directed tests with c = 0 and c < 1/1024, invariant
        assertions on (``make test-delay``)
    * - 7

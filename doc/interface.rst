@@ -435,10 +435,6 @@ aperture and facing), the ``clamp`` flag is set.
 Aperture and window index
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A shared unit computes the reciprocal of the output index,
-
-  r(n) = floor((2^32 − 1) / n) for n ≥ 1,  r(0) = 0.
-
 In F-number mode (``ap_fixed`` = 0), with F_i the F-number times 2^12 and
 l_i the lateral offset times 2^16, setup computes the scaled offset
 λ = rnd(F_i·l_i, 18), which is 4F·l in units of 1/256 sample. The context
@@ -447,9 +443,9 @@ is inside the aperture when |λ| ≤ 256·n, and its window index is
   w = clamp(64 + floor(λ / (4n)), 0, 127),
 
 which is exact. At n = 0 the index is 64, and only a context with λ = 0 is
-inside the aperture. The hardware estimates the quotient from |λ|·r(n) / 2^34
-and corrects it by one where the estimate falls short, so that no divider is
-needed.
+inside the aperture. Each engine finds the quotient with a pipelined
+seven-step restoring division of |λ| by 4n, because only quotients up to 64
+matter before the clamp.
 
 In fixed-aperture mode (``ap_fixed`` = 1), with h⁻¹ from
 ``DESC_INV_APERTURE`` in Q1.31, setup computes ν = l_i·h⁻¹_i (exact, 47
