@@ -8,6 +8,11 @@ MACRO_MODELS ?= $(wildcard $(RTL_DIR)/macros/*.sv)
 # SystemVerilog simulator: compiles and runs at once, exits 1 on $error or a failed assertion
 SIM_SV ?= poppy sim
 SIM_SV_FLAGS ?= --timescale 1ns/1ps
+SIM_TOP ?= --top
+SIM_SEED ?= --seed
+
+# Random start state of every register below a module: $(call SIM_RANDOM_INIT,SEED,MODULE)
+SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
 # Verilator, for lint and line and branch coverage
 VERILATOR ?= verilator
