@@ -53,7 +53,7 @@ formal-sva:
 	    log=$(FORMAL_BUILD)/sva/$${unit}_$$seed.log; \
 	    echo "formal-sva: $$unit seed $$seed"; \
 	    $(SIM_SV) $(SIM_SV_FLAGS) $(FORMAL_PKG) $$srcs $(FORMAL_DIR)/$$unit/$$top.sv \
-	      --top $$top --seed $$seed 2>&1 | tee $$log | grep --line-buffered -E '^[a-z_]+: ' | sed 's/^/        /'; \
+	      $(SIM_TOP) $$top $(SIM_SEED) $$seed 2>&1 | tee $$log | grep --line-buffered -E '^[a-z_]+: ' | sed 's/^/        /'; \
 	    status=$${PIPESTATUS[0]}; \
 	    if [ $$status -eq 0 ] && grep -q '^1 passed, 0 failed' $$log && ! grep -qiE 'error|fatal' $$log; then \
 	      echo "  pass  $$unit seed $$seed"; pass=$$((pass + 1)); \

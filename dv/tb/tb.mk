@@ -6,8 +6,6 @@ COCOTB_LIBPYTHON ?= $(shell python3 -m cocotb_tools.config --libpython)
 COCOTB_ENTRY ?= $(shell python3 -m cocotb_tools.config --pygpi-entry-point)
 COCOTB_LIB_DIR ?= $(shell python3 -m cocotb_tools.config --lib-dir)
 COCOTB_SHARE ?= $(shell python3 -m cocotb_tools.config --share)
-SIM_SV_COCOTB_FLAGS ?= -vpi $(shell cocotb-config --lib-name-path vpi icarus)
-SIM_SV_RANDOM_INIT ?= --two-state=random:$(ENV_SEED) --two-state-module kdb_slice
 VERILATOR_COCOTB_FLAGS ?= -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
   --timescale 1ns/1ps --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
   -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
@@ -37,7 +35,7 @@ env_cocotb = cd $(1) && \
 env_run = rm -rf $(ENV_BUILD)/$(1) && mkdir -p $(ENV_BUILD)/$(1) && \
   ( $(call env_cocotb,$(ENV_BUILD)/$(1),$(2),$(3)) \
     $(SIM_SV) $(SIM_SV_FLAGS) $(SIM_SV_COCOTB_FLAGS) $(4) \
-    --top $(3) --seed $(ENV_SEED) > sim.log 2>&1; echo $$? > sim.rc ) ; \
+    $(SIM_TOP) $(3) $(SIM_SEED) $(ENV_SEED) > sim.log 2>&1; echo $$? > sim.rc ) ; \
   tail -n 40 $(ENV_BUILD)/$(1)/sim.log ; \
   python3 $(ENV_DIR)/check_results.py $(ENV_BUILD)/$(1)
 
@@ -56,7 +54,7 @@ test-top-product:
 
 # Start every register of the slice from a random value instead of X
 test-top-random:
-	@$(call env_run,top_random,test_smoke,$(ENV_TOP),$(SIM_SV_RANDOM_INIT) $(ENV_TOP_RTL))
+	@$(call env_run,top_random,test_smoke,$(ENV_TOP),$(call SIM_RANDOM_INIT,$(ENV_SEED),kdb_slice) $(ENV_TOP_RTL))
 
 test-throughput:
 	@$(call env_run,throughput,test_throughput,kdb_slice,$(ENV_RTL))

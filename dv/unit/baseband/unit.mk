@@ -26,7 +26,7 @@ test-baseband:
 	@echo "baseband: generating vectors from the reference model"
 	@python3 dv/unit/baseband/gen_vectors.py --out $(BASEBAND_BUILD)/vec --seed $(BASEBAND_SEED)
 	@echo "baseband: running the testbench in the simulator"
-	@$(SIM_SV) $(SIM_SV_FLAGS) $(BASEBAND_RTL) $(BASEBAND_TB) --top tb_baseband --seed $(BASEBAND_SEED) \
+	@$(SIM_SV) $(SIM_SV_FLAGS) $(BASEBAND_RTL) $(BASEBAND_TB) $(SIM_TOP) tb_baseband $(SIM_SEED) $(BASEBAND_SEED) \
 		+vec=$(BASEBAND_BUILD)/vec > $(BASEBAND_BUILD)/sim.log 2>&1; \
 		status=$$?; cat $(BASEBAND_BUILD)/sim.log; exit $$status
 

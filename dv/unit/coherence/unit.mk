@@ -32,8 +32,8 @@ test-coherence:
 	echo "test-coherence: reciprocal square root over every m"; \
 	python3 $(COH_DIR)/gen_rsqrt_expect.py $(COH_BUILD)/rsqrt_expect.hex || status=1; \
 	$(SIM_SV) $(SIM_SV_FLAGS) -G EXPECT_FILE='"$(COH_BUILD)/rsqrt_expect.hex"' \
-	  rtl/kdb_split_mul.sv rtl/kdb_rsqrt_rom.sv rtl/kdb_rsqrt.sv $(COH_DIR)/tb_rsqrt.sv --top tb_rsqrt \
-	  --seed $(COH_SEED) > $(COH_BUILD)/rsqrt.log 2>&1 || { status=1; extra=$$((extra + 1)); }; \
+	  rtl/kdb_split_mul.sv rtl/kdb_rsqrt_rom.sv rtl/kdb_rsqrt.sv $(COH_DIR)/tb_rsqrt.sv $(SIM_TOP) tb_rsqrt \
+	  $(SIM_SEED) $(COH_SEED) > $(COH_BUILD)/rsqrt.log 2>&1 || { status=1; extra=$$((extra + 1)); }; \
 	grep -E "checked|passed" $(COH_BUILD)/rsqrt.log || true; \
 	for run in $(COH_RUNS); do \
 	  name=$${run%%:*}; rest=$${run#*:}; layout=$${rest%%:*}; rest=$${rest#*:}; \
@@ -46,7 +46,7 @@ test-coherence:
 	    --enable $$enable $$idle_args --out $(COH_BUILD)/$$name || status=1; \
 	  $(SIM_SV) $(SIM_SV_FLAGS) -G LAYOUT=$$layout -G ENABLE=$$enable -G SEED=$$seed \
 	    -G DATA_DIR='"$(COH_BUILD)/'$$name'"' $(COH_RTL) $(COH_DIR)/tb_coherence.sv \
-	    --top tb_coherence --seed $$seed > $(COH_BUILD)/$$name.log 2>&1 \
+	    $(SIM_TOP) tb_coherence $(SIM_SEED) $$seed > $(COH_BUILD)/$$name.log 2>&1 \
 	    || { status=1; extra=$$((extra + 1)); echo "$$name: simulator reported an error"; }; \
 	  grep -E "checked|passed|rror" $(COH_BUILD)/$$name.log | tail -n 4 || true; \
 	done; \

@@ -29,7 +29,7 @@ test-control-regs: $(CONTROL_BUILD)/regmap_expect.svh
 	@echo "running the register file test in the simulator"
 	cd $(CONTROL_BUILD) && $(SIM_SV) $(SIM_SV_FLAGS) +incdir+. \
 	  $(addprefix $(CURDIR)/,$(CONTROL_REGS_RTL) $(CONTROL_DIR)/tb_kdb_regs.sv) \
-	  --top tb_kdb_regs --seed 1 > regs.log 2>&1; status=$$?; \
+	  $(SIM_TOP) tb_kdb_regs $(SIM_SEED) 1 > regs.log 2>&1; status=$$?; \
 	  tail -n 40 regs.log; grep -q "^[0-9]* passed, 0 failed" regs.log && test $$status -eq 0
 
 test-control-seq:
@@ -39,7 +39,7 @@ test-control-seq:
 	  echo "running the line sequencer test in the simulator, seed $$seed"; \
 	  if (cd $(CONTROL_BUILD) && $(SIM_SV) $(SIM_SV_FLAGS) \
 	      $(addprefix $(CURDIR)/,$(CONTROL_SEQ_RTL) $(CONTROL_DIR)/tb_kdb_line_seq.sv) \
-	      --top tb_kdb_line_seq --seed $$seed +seed=$$seed > seq_$$seed.log 2>&1) \
+	      $(SIM_TOP) tb_kdb_line_seq $(SIM_SEED) $$seed +seed=$$seed > seq_$$seed.log 2>&1) \
 	     && grep -q "^[0-9]* passed, 0 failed" $(CONTROL_BUILD)/seq_$$seed.log; then \
 	    pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
 	  tail -n 30 $(CONTROL_BUILD)/seq_$$seed.log; \

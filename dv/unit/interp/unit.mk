@@ -20,8 +20,8 @@ test-interp:
 	else echo "FAIL committed Lagrange table differs from sw/gen_lagrange.py"; cat $(INTERP_DIR)/gen.log; \
 	  echo 1 > $(INTERP_DIR)/gen_status; fi
 	@echo "interpolation: seed $(INTERP_SEED), log in $(INTERP_DIR)/sim.log"
-	@{ $(SIM_SV) $(SIM_SV_FLAGS) $(INTERP_RTL) $(INTERP_TB) --top tb_kdb_interp_apod \
-	    --seed $(INTERP_SEED) +seed=$(INTERP_SEED); echo $$? > $(INTERP_DIR)/status; } \
+	@{ $(SIM_SV) $(SIM_SV_FLAGS) $(INTERP_RTL) $(INTERP_TB) $(SIM_TOP) tb_kdb_interp_apod \
+	    $(SIM_SEED) $(INTERP_SEED) +seed=$(INTERP_SEED); echo $$? > $(INTERP_DIR)/status; } \
 	    2>&1 | tee $(INTERP_DIR)/sim.log
 	@status=$$(cat $(INTERP_DIR)/status); gen=$$(cat $(INTERP_DIR)/gen_status); \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(INTERP_DIR)/sim.log | tail -n 1); \

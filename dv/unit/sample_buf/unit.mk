@@ -14,8 +14,8 @@ UNIT_TESTS += test-sample_buf
 test-sample_buf:
 	@mkdir -p $(SAMPLE_BUF_DIR)
 	@echo "sample buffer: seed $(SAMPLE_BUF_SEED), log in $(SAMPLE_BUF_DIR)/sim.log"
-	@{ $(SIM_SV) $(SIM_SV_FLAGS) $(SAMPLE_BUF_RTL) $(SAMPLE_BUF_TB) --top tb_kdb_sample_buf \
-	    --seed $(SAMPLE_BUF_SEED) +seed=$(SAMPLE_BUF_SEED); echo $$? > $(SAMPLE_BUF_DIR)/status; } \
+	@{ $(SIM_SV) $(SIM_SV_FLAGS) $(SAMPLE_BUF_RTL) $(SAMPLE_BUF_TB) $(SIM_TOP) tb_kdb_sample_buf \
+	    $(SIM_SEED) $(SAMPLE_BUF_SEED) +seed=$(SAMPLE_BUF_SEED); echo $$? > $(SAMPLE_BUF_DIR)/status; } \
 	    2>&1 | tee $(SAMPLE_BUF_DIR)/sim.log
 	@status=$$(cat $(SAMPLE_BUF_DIR)/status); \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(SAMPLE_BUF_DIR)/sim.log | tail -n 1); \

@@ -20,7 +20,7 @@ test-sum:
 	  log=$(SUM_BUILD)/chain_layout$$layout.log; \
 	  echo "test-sum: chain, layout $$layout, seed $(SUM_SEED)"; \
 	  $(SIM_SV) $(SIM_SV_FLAGS) -G LAYOUT=$$layout -G SEED=$(SUM_SEED) -G PERIODS=$(SUM_PERIODS) \
-	    $(SUM_RTL) $(SUM_TB) --top tb_beam_sum --seed $(SUM_SEED) > $$log 2>&1 \
+	    $(SUM_RTL) $(SUM_TB) $(SIM_TOP) tb_beam_sum $(SIM_SEED) $(SUM_SEED) > $$log 2>&1 \
 	    || { status=1; extra=$$((extra + 1)); echo "layout $$layout: simulator reported an error"; }; \
 	  grep -E "^(period|slice|hop|cascade|sum) |ERROR" $$log | head -n 20 || true; \
 	done; \
