@@ -8,6 +8,8 @@ module kdb_sine_rom
     output logic [SINE_W-1:0] value_o
 );
 
+  // Exclude the table from line coverage, because every entry is a line of its own
+  // verilator coverage_off
   always_comb begin
     case (addr_i)
       11'd0: value_o = 16'd0;
@@ -1038,5 +1040,6 @@ module kdb_sine_rom
       default: value_o = 16'd0;
     endcase
   end
+  // verilator coverage_on
 
 endmodule

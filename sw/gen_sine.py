@@ -36,6 +36,8 @@ def render():
         "    output logic [SINE_W-1:0] value_o",
         ");",
         "",
+        "  // Exclude the table from line coverage, because every entry is a line of its own",
+        "  // verilator coverage_off",
         "  always_comb begin",
         "    case (addr_i)",
     ]
@@ -45,6 +47,7 @@ def render():
         f"      default: value_o = {SINE_W}'d0;",
         "    endcase",
         "  end",
+        "  // verilator coverage_on",
         "",
         "endmodule",
         "",
