@@ -63,19 +63,14 @@ Period command
   cycle as ``sample_we_o``. Every other field is valid in that cycle only.
   ``tag.valid`` says that an output sample is computed in this period. A
   dropped line's turn has ``tag.valid``, ``tag.first``, ``tag.last`` and
-  ``tag.drop`` with n = 0. ``next_n`` is the output index of the next period
-  when ``next_valid`` (for the reciprocal, which starts a period early).
-  ``next_valid`` must be given in the period before every output with
-  n ≥ 1.
-  ``next_valid`` can announce a first output that then becomes a dropped
-  turn because its setup is late. In a trigger's cycle, ``tag.mark``,
+  ``tag.drop`` with n = 0. In a trigger's cycle, ``tag.mark``,
   ``own_end`` and ``own_open`` already include that trigger's close.
   ``line_tab_o[entry]`` holds the line parameters for as long as the entry
   is in use.
 
 Lane slots
   ``kdb_delay_gen`` emits ``slot_o`` for eight consecutive cycles per period
-  (slot 0 to 7), slot 0 nine cycles after ``start``, whether or not the
+  (slot 0 to 7), slot 0 thirteen cycles after ``start``, whether or not the
   period has an output. ``req_o[e].valid`` is set in slot s when the period
   has an output and the line is not dropped. ``kdb_sample_buf`` (3 cycles)
   and ``kdb_interp_apod`` (6 cycles, the saturate event one cycle later)

@@ -5,46 +5,41 @@ module kdb_delay_engine
 #(
     parameter type req_t = kdb_tap_req_t,
     localparam int STEP_W = E_W + 2,
-    localparam int LAMBDA_FRAC = 8,
-    localparam int APER_LIM_W = IDX_W + LAMBDA_FRAC + 1,
     localparam int POS_EXT_W = POS_W + 2
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            ctx_we_i,
-    input  logic                            ctx_set_i,
-    input  logic           [    SLOT_W-1:0] ctx_slot_i,
-    input  kdb_ctx_const_t                  ctx_data_i,
-    input  logic                            visit_i,
-    input  logic           [    SLOT_W-1:0] visit_slot_i,
-    input  logic                            visit_set_i,
-    input  logic                            step_first_i,
-    input  logic signed    [    STEP_W-1:0] step_common_i,
-    input  logic           [   RECIP_W-1:0] visit_recip_i,
-    input  logic           [APER_LIM_W-1:0] step_limit_i,
-    input  logic signed    [ POS_EXT_W-1:0] pos_base_i,
-    input  logic signed    [ POS_EXT_W-1:0] pos_lo_i,
-    input  logic signed    [ POS_EXT_W-1:0] pos_hi_i,
-    input  logic signed    [ POS_EXT_W-1:0] pos_min_i,
-    input  logic signed    [ POS_EXT_W-1:0] pos_max_i,
-    output req_t                            req_o,
-    output logic                            clamp_o
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           ctx_we_i,
+    input  logic                           ctx_set_i,
+    input  logic           [   SLOT_W-1:0] ctx_slot_i,
+    input  kdb_ctx_const_t                 ctx_data_i,
+    input  logic                           visit_i,
+    input  logic           [   SLOT_W-1:0] visit_slot_i,
+    input  logic                           visit_set_i,
+    input  logic                           step_first_i,
+    input  logic signed    [   STEP_W-1:0] step_common_i,
+    input  logic           [    IDX_W-1:0] step_n_i,
+    input  logic signed    [POS_EXT_W-1:0] pos_base_i,
+    input  logic signed    [POS_EXT_W-1:0] pos_lo_i,
+    input  logic signed    [POS_EXT_W-1:0] pos_hi_i,
+    input  logic signed    [POS_EXT_W-1:0] pos_min_i,
+    input  logic signed    [POS_EXT_W-1:0] pos_max_i,
+    output req_t                           req_o,
+    output logic                           clamp_o
 );
 
   localparam int STEPS = 17;
   localparam int STEP_MIN = -8;
   localparam int MULT_W = D_W + 5;
-  localparam int LAMBDA_W = 24;
   localparam int G_LO_W = FACE_W / 2;
-  localparam int RECIP_PARTS = 4;
-  localparam int RECIP_PART_W = RECIP_W / RECIP_PARTS;
-  localparam int RECIP_HALF = RECIP_W / 2;
-  localparam int WPART_W = LAMBDA_W + RECIP_PART_W + 1;
-  localparam int WSUM_W = LAMBDA_W + RECIP_HALF + 1;
-  localparam int WLO_W = WSUM_W - RECIP_HALF;
-  localparam int WIN_SHIFT = 34;
-  localparam int WSUM_SHIFT = WIN_SHIFT - RECIP_HALF;
-  localparam int WIDX_W = WSUM_W - WSUM_SHIFT;
+  localparam int LAMBDA_FRAC = 8;
+  localparam int LIMIT_W = LAT_W + 1;
+  localparam int DIV_STEPS = 7;
+  localparam int QUOT_W = DIV_STEPS;
+  localparam int REM_W = IDX_W + DIV_STEPS;
+  localparam int DIV_LAST = 2 + DIV_STEPS;
+  localparam int HOLD_FIRST = 5;
+  localparam int WIN_MID = WIN_ENTRIES / 2;
 
   // Two constant sets and the running state sit in flops, 3,616 bits a lane and about
   // 116 kbit over the 32 product lanes. Flops let setup write one set while the lane
@@ -61,31 +56,12 @@ module kdb_delay_engine
   end
 
   // Stage 1: read the visited context
-  logic                          go_1;
-  logic           [  SLOT_W-1:0] slot_1;
-  kdb_ctx_const_t                const_1;
-  logic           [     D_W-1:0] d_1;
-  logic signed    [     E_W-1:0] e_1;
-  logic signed    [  FACE_W-1:0] g_1;
-  logic signed    [LAMBDA_W-1:0] lambda_1;
-  logic           [ RECIP_W-1:0] recip_1;
-  logic signed    [   LAT_W-1:0] lat_0;
-  logic signed    [LAMBDA_W-1:0] lambda_0;
-
-  // Saturate lambda to 24 bits. An active lambda is at most 256 n, below 2^22, and a
-  // saturated one still gives an index beyond the table, so every index stays exact.
-  localparam logic signed [LAT_W-1:0] LAMBDA_MAX = LAT_W'((1 <<< (LAMBDA_W - 1)) - 1);
-
-  assign lat_0 = const_q[visit_set_i][visit_slot_i].lat;
-
-  always_comb begin
-    lambda_0 = LAMBDA_W'(lat_0);
-    if (lat_0 > LAMBDA_MAX) begin
-      lambda_0 = LAMBDA_W'(LAMBDA_MAX);
-    end else if (lat_0 < -LAMBDA_MAX) begin
-      lambda_0 = -LAMBDA_W'(LAMBDA_MAX);
-    end
-  end
+  logic                        go_1;
+  logic           [SLOT_W-1:0] slot_1;
+  kdb_ctx_const_t              const_1;
+  logic           [   D_W-1:0] d_1;
+  logic signed    [   E_W-1:0] e_1;
+  logic signed    [FACE_W-1:0] g_1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,42 +72,62 @@ module kdb_delay_engine
   end
 
   always_ff @(posedge clk) begin
-    slot_1   <= visit_slot_i;
-    const_1  <= const_q[visit_set_i][visit_slot_i];
-    d_1      <= state_d_q[visit_slot_i];
-    e_1      <= state_e_q[visit_slot_i];
-    g_1      <= state_g_q[visit_slot_i];
-    lambda_1 <= lambda_0;
-    recip_1  <= visit_recip_i;
+    slot_1  <= visit_slot_i;
+    const_1 <= const_q[visit_set_i][visit_slot_i];
+    d_1     <= state_d_q[visit_slot_i];
+    e_1     <= state_e_q[visit_slot_i];
+    g_1     <= state_g_q[visit_slot_i];
   end
 
-  // Stage 2: partial sums of every trial step, facing term, window products
+  // Stage 2: partial sums of every trial step, facing term, start of the window division
   typedef struct packed {
     logic                  enabled;
     logic                  dax_b;
-    logic                  ap_fixed;
-    logic [WIN_IDX_W-1:0]  fixed_idx;
     logic [D_W-1:0]        d0;
     logic signed [E_W-1:0] e0;
   } late_t;
+
+  // Window division of |lambda| by 4n. The two low bits of |lambda| only add to the
+  // remainder, so it divides |lambda| / 4 by n. A quotient of 128 or more does not fit
+  // the seven steps and is flagged as over before them.
+  typedef struct packed {
+    logic                 ap_fixed;
+    logic [WIN_IDX_W-1:0] fixed_idx;
+    logic                 neg;
+    logic                 zero;
+    logic                 over;
+    logic                 frac;
+    logic [IDX_W-1:0]     n;
+    logic [REM_W-1:0]     rem;
+    logic [QUOT_W-1:0]    quot;
+  } div_t;
 
   logic                            go_2;
   logic                            first_2;
   logic        [       SLOT_W-1:0] slot_2;
   late_t                           late_2;
   logic signed [        GEO_W-1:0] alpha_2;
-  logic signed [        LAT_W-1:0] limit_1;
+  logic signed [      LIMIT_W-1:0] lat_1;
+  logic signed [      LIMIT_W-1:0] limit_1;
+  logic signed [      LIMIT_W-1:0] over_limit_1;
+  logic        [        LAT_W-1:0] mag_1;
+  logic        [        REM_W-1:0] dividend_1;
   logic        [          D_W-1:0] d_2;
   logic signed [       STEP_W-1:0] sum_2;
-  logic signed [       MULT_W-1:0] mult_2   [      STEPS];
+  logic signed [       MULT_W-1:0] mult_2       [      STEPS];
   logic        [         G_LO_W:0] g_lo_2;
   logic        [FACE_W-G_LO_W-1:0] g_hi_2;
   logic signed [       FACE_W-1:0] beta_1;
   logic                            inside_2;
-  logic signed [      WPART_W-1:0] wpart_2  [RECIP_PARTS];
+  div_t                            div_q        [0:DIV_STEPS];
 
-  assign limit_1 = LAT_W'({1'b0, step_limit_i});
-  assign beta_1  = FACE_W'(const_1.beta);
+  assign lat_1        = LIMIT_W'(const_1.lat);
+  assign limit_1      = LIMIT_W'({step_n_i, LAMBDA_FRAC'(0)});
+  assign over_limit_1 = limit_1 <<< 1;
+  assign mag_1        = LAT_W'(lat_1 < 0 ? -lat_1 : lat_1);
+  // Cut to the remainder width, which holds every dividend that is not over
+  assign dividend_1   = REM_W'(mag_1 >> 2);
+  assign beta_1       = FACE_W'(const_1.beta);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,14 +140,7 @@ module kdb_delay_engine
   always_ff @(posedge clk) begin
     first_2 <= step_first_i;
     slot_2 <= slot_1;
-    late_2 <= '{
-        enabled: const_1.enabled,
-        dax_b: const_1.dax_b,
-        ap_fixed: const_1.ap_fixed,
-        fixed_idx: const_1.fixed_idx,
-        d0: const_1.d0,
-        e0: const_1.e0
-    };
+    late_2 <= '{enabled: const_1.enabled, dax_b: const_1.dax_b, d0: const_1.d0, e0: const_1.e0};
     alpha_2 <= const_1.alpha;
     d_2 <= d_1;
     sum_2 <= STEP_W'(e_1) + STEP_W'(const_1.a) + step_common_i;
@@ -162,11 +151,32 @@ module kdb_delay_engine
     // Facing sum in two halves, the carry is added in stage 3
     g_lo_2 <= (G_LO_W + 1)'(g_1[G_LO_W-1:0]) + (G_LO_W + 1)'(beta_1[G_LO_W-1:0]);
     g_hi_2 <= g_1[FACE_W-1:G_LO_W] + beta_1[FACE_W-1:G_LO_W];
-    inside_2   <= const_1.ap_fixed ? const_1.fixed_active :
-        const_1.lat <= limit_1 && const_1.lat >= -limit_1;
-    // Window product in four parts, one for each byte of the reciprocal
-    for (int k = 0; k < RECIP_PARTS; k++) begin
-      wpart_2[k] <= lambda_1 * $signed({1'b0, recip_1[k*RECIP_PART_W+:RECIP_PART_W]});
+    inside_2 <= const_1.ap_fixed ? const_1.fixed_active : lat_1 <= limit_1 && lat_1 >= -limit_1;
+    div_q[0] <= '{
+        ap_fixed: const_1.ap_fixed,
+        fixed_idx: const_1.fixed_idx,
+        neg: lat_1 < 0,
+        zero: step_n_i == '0,
+        over: lat_1 >= over_limit_1 || lat_1 <= -over_limit_1,
+        frac: const_1.lat[1:0] != '0,
+        n: step_n_i,
+        rem: dividend_1,
+        quot: '0
+    };
+  end
+
+  // Stages 3 to 9: one compare and subtract of the window division each
+  for (genvar k = 1; k <= DIV_STEPS; k++) begin : g_div
+    logic [REM_W-1:0] divisor;
+    logic             fits;
+
+    assign divisor = REM_W'(div_q[k-1].n) << (DIV_STEPS - k);
+    assign fits    = div_q[k-1].rem >= divisor;
+
+    always_ff @(posedge clk) begin
+      div_q[k]      <= div_q[k-1];
+      div_q[k].rem  <= fits ? div_q[k-1].rem - divisor : div_q[k-1].rem;
+      div_q[k].quot <= {div_q[k-1].quot[QUOT_W-2:0], fits};
     end
   end
 
@@ -175,22 +185,14 @@ module kdb_delay_engine
   logic                     first_3;
   logic        [SLOT_W-1:0] slot_3;
   late_t                    late_3;
-  logic signed [STEP_W-1:0] e_try_3   [STEPS];
-  logic        [   D_W-1:0] d_try_3   [STEPS];
-  logic                     nonpos_3  [STEPS];
+  logic signed [STEP_W-1:0] e_try_3  [STEPS];
+  logic        [   D_W-1:0] d_try_3  [STEPS];
+  logic                     nonpos_3 [STEPS];
   logic signed [FACE_W-1:0] g_3;
   logic                     inside_3;
-  logic signed [WSUM_W-1:0] wsum_hi_3;
-  logic signed [ WLO_W-1:0] wsum_lo_3;
   logic signed [FACE_W-1:0] g_sum_2;
-  // The low half of lambda r_lo is rounded away and left unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [WSUM_W-1:0] wsum_lo_2;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wsum_lo_2 = (WSUM_W'(wpart_2[1]) <<< RECIP_PART_W) + WSUM_W'(wpart_2[0]);
-
-  assign g_sum_2   = {g_hi_2 + (FACE_W - G_LO_W)'(g_lo_2[G_LO_W]), g_lo_2[G_LO_W-1:0]};
+  assign g_sum_2 = {g_hi_2 + (FACE_W - G_LO_W)'(g_lo_2[G_LO_W]), g_lo_2[G_LO_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,15 +211,11 @@ module kdb_delay_engine
       d_try_3[k]  <= d_2 + D_W'(k + STEP_MIN);
       nonpos_3[k] <= $signed(32'(d_2)) + (k + STEP_MIN) <= 0;
     end
-    g_3       <= first_2 ? FACE_W'(alpha_2) <<< 1 : g_sum_2;
-    inside_3  <= inside_2;
-    // lambda r / 2^16 in two parts, lambda r_hi and lambda r_lo / 2^16 rounded down
-    wsum_hi_3 <= (WSUM_W'(wpart_2[3]) <<< RECIP_PART_W) + WSUM_W'(wpart_2[2]);
-    wsum_lo_3 <= WLO_W'(wsum_lo_2 >>> RECIP_HALF);
+    g_3      <= first_2 ? FACE_W'(alpha_2) <<< 1 : g_sum_2;
+    inside_3 <= inside_2;
   end
 
-  // Stage 4: pick the largest step that keeps E non-negative, update the state, sum the
-  // window product
+  // Stage 4: pick the largest step that keeps E non-negative, update the state
   logic        [$clog2(STEPS)-1:0] pick;
   logic        [          D_W-1:0] d_new;
   logic signed [          E_W-1:0] e_new;
@@ -241,17 +239,18 @@ module kdb_delay_engine
     end
   end
 
-  logic                        go_4;
-  logic                        first_4;
-  logic        [   SLOT_W-1:0] slot_4;
-  logic        [      D_W-1:0] d_4;
-  logic signed [      E_W-1:0] e_4;
-  logic                        limited_4;
-  logic                        dax_b_4;
-  logic                        otherwise_4;
-  logic                        ap_fixed_4;
-  logic        [WIN_IDX_W-1:0] fixed_idx_4;
-  logic signed [   WSUM_W-1:0] wsum_4;
+  typedef struct packed {
+    logic              first;
+    logic [SLOT_W-1:0] slot;
+    logic [D_W-1:0]    d;
+    logic              dax_b;
+    logic              otherwise;
+  } hold_t;
+
+  logic                  go_4;
+  hold_t                 hold_4;
+  logic signed [E_W-1:0] e_4;
+  logic                  limited_4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -262,90 +261,112 @@ module kdb_delay_engine
   end
 
   always_ff @(posedge clk) begin
-    first_4     <= first_3;
-    slot_4      <= slot_3;
-    d_4         <= d_new;
-    e_4         <= e_new;
-    limited_4   <= !first_3 && (pick == '0 || pick == ($clog2(STEPS))'(STEPS - 1));
-    dax_b_4     <= late_3.dax_b;
-    otherwise_4 <= late_3.enabled && inside_3 && g_3 > 0;
-    ap_fixed_4  <= late_3.ap_fixed;
-    fixed_idx_4 <= late_3.fixed_idx;
-    wsum_4      <= wsum_hi_3 + WSUM_W'(wsum_lo_3);
+    hold_4 <= '{
+        first: first_3,
+        slot: slot_3,
+        d: d_new,
+        dax_b: late_3.dax_b,
+        otherwise: late_3.enabled && inside_3 && g_3 > 0
+    };
+    e_4 <= e_new;
+    limited_4 <= !first_3 && (pick == '0 || pick == ($clog2(STEPS))'(STEPS - 1));
   end
 
-  // Stage 5: position, window test and window index
-  logic                        go_5;
-  logic        [   SLOT_W-1:0] slot_5;
-  logic                        first_5;
-  logic signed [POS_EXT_W-1:0] pos_5;
-  logic signed [POS_EXT_W-1:0] lo_5;
-  logic signed [POS_EXT_W-1:0] hi_5;
-  logic                        under_5;
-  logic                        over_5;
-  logic                        dax_b_5;
-  logic                        otherwise_5;
-  logic        [WIN_IDX_W-1:0] w_5;
-  logic signed [POS_EXT_W-1:0] d_ext_4;
-  logic signed [   WIDX_W-1:0] w_shift_4;
-  logic        [WIN_IDX_W-1:0] w_new_4;
-
-  assign d_ext_4 = POS_EXT_W'(d_4);
-
-  // Window index, floor(lambda r / 2^34) + 64 clamped to the table
-  always_comb begin
-    w_shift_4 = WIDX_W'(wsum_4 >>> WSUM_SHIFT) + WIDX_W'(64);
-    if (ap_fixed_4) begin
-      w_new_4 = fixed_idx_4;
-    end else if (w_shift_4 < 0) begin
-      w_new_4 = '0;
-    end else if (w_shift_4 > WIDX_W'(WIN_ENTRIES - 1)) begin
-      w_new_4 = WIN_IDX_W'(WIN_ENTRIES - 1);
-    end else begin
-      w_new_4 = WIN_IDX_W'(w_shift_4);
-    end
-  end
+  // Stages 5 to 8: hold the new delay index until the window division is done
+  logic  go_hold[HOLD_FIRST:DIV_LAST-1];
+  hold_t hold_q [HOLD_FIRST:DIV_LAST-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      go_5 <= 1'b0;
+      for (int k = HOLD_FIRST; k < DIV_LAST; k++) go_hold[k] <= 1'b0;
     end else begin
-      go_5 <= go_4;
+      go_hold[HOLD_FIRST] <= go_4;
+      for (int k = HOLD_FIRST + 1; k < DIV_LAST; k++) go_hold[k] <= go_hold[k-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    slot_5      <= slot_4;
-    first_5     <= first_4;
-    pos_5       <= pos_base_i + d_ext_4;
-    lo_5        <= pos_min_i;
-    hi_5        <= pos_max_i;
-    under_5     <= d_ext_4 < pos_lo_i;
-    over_5      <= d_ext_4 > pos_hi_i;
-    dax_b_5     <= dax_b_4;
-    otherwise_5 <= otherwise_4;
-    w_5         <= w_new_4;
+    hold_q[HOLD_FIRST] <= hold_4;
+    for (int k = HOLD_FIRST + 1; k < DIV_LAST; k++) hold_q[k] <= hold_q[k-1];
   end
 
-  // Stage 6: clamp and request
+  // Stage 9: position and window test
+  hold_t                       hold_8;
+  logic                        go_9;
+  logic        [   SLOT_W-1:0] slot_9;
+  logic                        first_9;
+  logic signed [POS_EXT_W-1:0] pos_9;
+  logic signed [POS_EXT_W-1:0] lo_9;
+  logic signed [POS_EXT_W-1:0] hi_9;
+  logic                        under_9;
+  logic                        over_9;
+  logic                        dax_b_9;
+  logic                        otherwise_9;
+  logic signed [POS_EXT_W-1:0] d_ext_8;
+
+  assign hold_8  = hold_q[DIV_LAST-1];
+  assign d_ext_8 = POS_EXT_W'(hold_8.d);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_9 <= 1'b0;
+    end else begin
+      go_9 <= go_hold[DIV_LAST-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_9      <= hold_8.slot;
+    first_9     <= hold_8.first;
+    pos_9       <= pos_base_i + d_ext_8;
+    lo_9        <= pos_min_i;
+    hi_9        <= pos_max_i;
+    under_9     <= d_ext_8 < pos_lo_i;
+    over_9      <= d_ext_8 > pos_hi_i;
+    dax_b_9     <= hold_8.dax_b;
+    otherwise_9 <= hold_8.otherwise;
+  end
+
+  // Stage 10: clamp, window index and request
+  div_t                        div_9;
   logic signed [POS_EXT_W-1:0] pos_c;
   logic                        clamped;
+  logic        [     QUOT_W:0] ceil_9;
+  logic        [WIN_IDX_W-1:0] w_9;
 
-  assign clamped = under_5 || over_5;
-  assign pos_c   = under_5 ? lo_5 : over_5 ? hi_5 : pos_5;
+  assign div_9   = div_q[DIV_STEPS];
+  assign clamped = under_9 || over_9;
+  assign pos_c   = under_9 ? lo_9 : over_9 ? hi_9 : pos_9;
+
+  // Window index, 64 + floor(lambda / 4n) clamped to the table. A negative lambda takes
+  // the quotient rounded up.
+  assign ceil_9  = (QUOT_W + 1)'(div_9.quot) + (QUOT_W + 1)'(div_9.frac || div_9.rem != '0);
+
+  always_comb begin
+    if (div_9.ap_fixed) begin
+      w_9 = div_9.fixed_idx;
+    end else if (div_9.zero) begin
+      w_9 = WIN_IDX_W'(WIN_MID);
+    end else if (div_9.neg) begin
+      w_9 = div_9.over || ceil_9 > (QUOT_W + 1)'(WIN_MID) ? '0 : WIN_IDX_W'(WIN_MID - ceil_9);
+    end else begin
+      w_9 = div_9.over || div_9.quot >= QUOT_W'(WIN_MID - 1) ?
+          WIN_IDX_W'(WIN_ENTRIES - 1) : WIN_IDX_W'(WIN_MID + div_9.quot);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_o   <= '0;
       clamp_o <= 1'b0;
     end else begin
-      req_o.valid   <= go_5;
+      req_o.valid   <= go_9;
       req_o.tap0    <= TAP_W'(pos_c >>> POS_FRAC) - 1'b1;
       req_o.phase   <= pos_c[POS_FRAC-1:0];
-      req_o.active  <= otherwise_5 && !clamped;
-      req_o.win_idx <= w_5;
-      req_o.dax_b   <= dax_b_5;
-      clamp_o       <= go_5 && otherwise_5 && clamped;
+      req_o.active  <= otherwise_9 && !clamped;
+      req_o.win_idx <= w_9;
+      req_o.dax_b   <= dax_b_9;
+      clamp_o       <= go_9 && otherwise_9 && clamped;
     end
   end
 
@@ -357,33 +378,38 @@ module kdb_delay_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < SLOTS; s++) shadow_ok[s] <= 1'b0;
-    end else if (go_5) begin
-      shadow_pos[slot_5] <= pos_c;
-      shadow_ok[slot_5]  <= 1'b1;
+    end else if (go_9) begin
+      shadow_pos[slot_9] <= pos_c;
+      shadow_ok[slot_9]  <= 1'b1;
     end
   end
 
   a_monotone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go_5 && !first_5 && shadow_ok[slot_5] |-> pos_c >= shadow_pos[slot_5])
-  else $error("read position of slot %0d went back", slot_5);
+      go_9 && !first_9 && shadow_ok[slot_9] |-> pos_c >= shadow_pos[slot_9])
+  else $error("read position of slot %0d went back", slot_9);
 
   a_advance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go_5 && !first_5 && shadow_ok[slot_5] |-> pos_c - shadow_pos[slot_5] <= 16)
-  else $error("read position of slot %0d advanced more than one sample", slot_5);
+      go_9 && !first_9 && shadow_ok[slot_9] |-> pos_c - shadow_pos[slot_9] <= 16)
+  else $error("read position of slot %0d advanced more than one sample", slot_9);
 
   a_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) go_5 |-> pos_c >= lo_5 && pos_c <= hi_5)
+  assert property (@(posedge clk) disable iff (!rst_n) go_9 |-> pos_c >= lo_9 && pos_c <= hi_9)
   else $error("clamped position outside the buffer window");
 
   a_invariant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go_4 && !first_4 && !limited_4 |->
-      (d_4 == '0 ? e_4 < 0 : (e_4 >= 0 && e_4 < $signed(
-      E_W'({d_4, 9'b0})
+      go_4 && !hold_4.first && !limited_4 |->
+      (hold_4.d == '0 ? e_4 < 0 : (e_4 >= 0 && e_4 < $signed(
+      E_W'({hold_4.d, 9'b0})
   ))))
   else $error("delay error term out of range after an update");
+
+  a_quotient :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go_9 && !div_9.ap_fixed && !div_9.zero && !div_9.over |-> div_9.rem < REM_W'(div_9.n))
+  else $error("window division left a remainder of %0d for n %0d", div_9.rem, div_9.n);
 
   a_write_not_visited :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -19,15 +19,14 @@ module kdb_delay_gen
 );
 
   localparam int STEP_W = E_W + 2;
-  localparam int LAMBDA_FRAC = 8;
-  localparam int APER_LIM_W = IDX_W + LAMBDA_FRAC + 1;
   localparam int POS_EXT_W = POS_W + 2;
   localparam int BEAMS = CFG.beams;
   localparam int BEAM_IDX_W = BEAMS > 1 ? $clog2(BEAMS) : 1;
   localparam int WINDOW_LO = RING_SAMPLES - GUARD_TOP;
   localparam int WINDOW_HI = GUARD_TOP;
-  localparam int OUT_STAGE = 6;
-  localparam int POS_STAGE = 4;
+  // Engine stages to the request and to the position sum, set by its window division
+  localparam int OUT_STAGE = 10;
+  localparam int POS_STAGE = 8;
 
   typedef logic signed [POS_EXT_W-1:0] pos_t;
 
@@ -67,45 +66,17 @@ module kdb_delay_gen
     end
   end
 
-  // Reciprocal for the next period, started one period early
-  logic               recip_valid;
-  logic [  IDX_W-1:0] recip_n;
-  logic [RECIP_W-1:0] recip_value;
-  logic [  IDX_W-1:0] hold_n;
-  logic [RECIP_W-1:0] hold_recip;
-
-  kdb_recip u_recip (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid_i(period_i.start && period_i.next_valid),
-      .n_i    (period_i.next_n),
-      .valid_o(recip_valid),
-      .n_o    (recip_n),
-      .recip_o(recip_value)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_n     <= '0;
-      hold_recip <= '0;
-    end else if (recip_valid) begin
-      hold_n     <= recip_n;
-      hold_recip <= recip_value;
-    end
-  end
-
   // Common terms of the period
-  logic                          p2_start;
-  kdb_out_tag_t                  p2_tag;
-  logic                          p2_set;
-  logic         [   RING_AW-1:0] p2_line_base;
-  logic         [ LSAMPLE_W-1:0] p2_own_end;
-  logic                          p2_own_open;
-  logic signed  [    STEP_W-1:0] p2_common;
-  logic         [APER_LIM_W-1:0] p2_limit;
-  pos_t                          p2_base      [BEAMS];
-  pos_t                          p2_min;
-  pos_t                          p2_max;
+  logic                         p2_start;
+  kdb_out_tag_t                 p2_tag;
+  logic                         p2_set;
+  logic         [  RING_AW-1:0] p2_line_base;
+  logic         [LSAMPLE_W-1:0] p2_own_end;
+  logic                         p2_own_open;
+  logic signed  [   STEP_W-1:0] p2_common;
+  pos_t                         p2_base      [BEAMS];
+  pos_t                         p2_min;
+  pos_t                         p2_max;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,7 +94,6 @@ module kdb_delay_gen
     p2_own_open  <= p1_own_open;
     // X grows by 16384 (2n - 1) from output n - 1 to output n
     p2_common    <= (STEP_W'(p1_tag.n) <<< 15) - STEP_W'(16384);
-    p2_limit     <= APER_LIM_W'(p1_tag.n) << LAMBDA_FRAC;
     for (int b = 0; b < BEAMS; b++) begin
       p2_base[b] <= POS_EXT_W'($signed(line_tab_i[p1_tag.entry].t_start[b])) +
           (POS_EXT_W'(p1_tag.n) <<< 3);
@@ -133,18 +103,16 @@ module kdb_delay_gen
   end
 
   // Run register, loaded once per period and walked over the eight slots
-  logic                          run_active;
-  logic         [    SLOT_W-1:0] run_slot;
-  logic                          run_go;
-  logic                          run_set;
-  kdb_out_tag_t                  run_tag;
-  logic         [   RING_AW-1:0] run_line_base;
-  logic         [ LSAMPLE_W-1:0] run_own_end;
-  logic                          run_own_open;
-  logic signed  [    STEP_W-1:0] run_common;
-  logic         [APER_LIM_W-1:0] run_limit;
-  logic         [   RECIP_W-1:0] run_recip;
-  bounds_t                       run_bounds    [BEAMS];
+  logic                         run_active;
+  logic         [   SLOT_W-1:0] run_slot;
+  logic                         run_go;
+  logic                         run_set;
+  kdb_out_tag_t                 run_tag;
+  logic         [  RING_AW-1:0] run_line_base;
+  logic         [LSAMPLE_W-1:0] run_own_end;
+  logic                         run_own_open;
+  logic signed  [   STEP_W-1:0] run_common;
+  bounds_t                      run_bounds    [BEAMS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,8 +138,6 @@ module kdb_delay_gen
       run_own_end   <= p2_own_end;
       run_own_open  <= p2_own_open;
       run_common    <= p2_common;
-      run_limit     <= p2_limit;
-      run_recip     <= (p2_tag.n == '0) ? '0 : hold_recip;
       for (int b = 0; b < BEAMS; b++) begin
         run_bounds[b].base <= p2_base[b];
         run_bounds[b].low_rel <= p2_min - p2_base[b];
@@ -187,7 +153,7 @@ module kdb_delay_gen
   logic        [BEAM_IDX_W-1:0] visit_beam;
   logic                         step_first;
   logic signed [    STEP_W-1:0] step_common;
-  logic        [APER_LIM_W-1:0] step_limit;
+  logic        [     IDX_W-1:0] step_n;
   bounds_t                      bounds_q    [1:POS_STAGE];
   kdb_slot_t                    slot_q      [1:OUT_STAGE];
 
@@ -211,7 +177,7 @@ module kdb_delay_gen
   always_ff @(posedge clk) begin
     step_first  <= run_tag.first;
     step_common <= run_common;
-    step_limit  <= run_limit;
+    step_n      <= run_tag.n;
     bounds_q[1] <= run_bounds[visit_beam];
     for (int k = 1; k < POS_STAGE; k++) bounds_q[k+1] <= bounds_q[k];
   end
@@ -247,8 +213,7 @@ module kdb_delay_gen
         .visit_set_i  (run_set),
         .step_first_i (step_first),
         .step_common_i(step_common),
-        .visit_recip_i(run_recip),
-        .step_limit_i (step_limit),
+        .step_n_i     (step_n),
         .pos_base_i   (bounds_q[POS_STAGE].base),
         .pos_lo_i     (bounds_q[POS_STAGE].low_rel),
         .pos_hi_i     (bounds_q[POS_STAGE].high_rel),
@@ -315,11 +280,6 @@ module kdb_delay_gen
   assert property (@(posedge clk) disable iff (!rst_n)
       period_i.start && period_i.tag.valid && period_i.tag.first |-> period_i.tag.n == '0)
   else $error("first output of a line with a nonzero index");
-
-  a_recip_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      p2_start && p2_tag.valid && !p2_tag.drop && p2_tag.n != '0 |-> hold_n == p2_tag.n)
-  else $error("reciprocal of output %0d not ready, next_n was not given", p2_tag.n);
 
   a_slot_walk :
   assert property (@(posedge clk) disable iff (!rst_n)

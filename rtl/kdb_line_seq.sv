@@ -146,38 +146,27 @@ module kdb_line_seq
 
   // Head of the output order
   entry_t head;
-  entry_t follow;
   logic   head_active;
-  logic   follow_active;
 
   assign head = entry_t'(out_ptr_q);
-  assign follow = entry_t'(out_ptr_q + 1'b1);
   assign head_active = out_ptr_q != alloc_ptr_q && valid_q[head] && !done_q[head];
-  assign follow_active = ptr_t'(out_ptr_q + 1'b1) != alloc_ptr_q && out_ptr_q != alloc_ptr_q
-      && valid_q[follow] && !done_q[follow] && !drop_q[follow];
 
   // Output index of the next period, two stages behind the pointers
   lsample_t               head_m_q;
   logic signed [HN_W-1:0] head_n_q;
-  lsample_t               follow_m_q;
-  logic                   follow_due_q;
   logic        [     1:0] stale_q;
   logic                   stale_set;
   logic                   fresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_m_q     <= '0;
-      head_n_q     <= '0;
-      follow_m_q   <= '0;
-      follow_due_q <= 1'b0;
-      stale_q      <= 2'b11;
+      head_m_q <= '0;
+      head_n_q <= '0;
+      stale_q  <= 2'b11;
     end else begin
-      head_m_q     <= sample_q - base_q[head];
-      head_n_q     <= $signed({1'b0, head_m_q}) - $signed(HN_W'(holdoff_i));
-      follow_m_q   <= sample_q - base_q[follow];
-      follow_due_q <= follow_active && follow_m_q == lsample_t'(holdoff_i) - 1'b1;
-      stale_q      <= stale_set ? 2'b11 : {1'b0, stale_q[1]};
+      head_m_q <= sample_q - base_q[head];
+      head_n_q <= $signed({1'b0, head_m_q}) - $signed(HN_W'(holdoff_i));
+      stale_q  <= stale_set ? 2'b11 : {1'b0, stale_q[1]};
     end
   end
 
@@ -229,14 +218,6 @@ module kdb_line_seq
         period_o.line_base   <= base_q[head][RING_AW-1:0];
         period_o.own_end     <= head_closing ? running_acq_q : own_end_q[head];
         period_o.own_open    <= !(closed_q[head] || head_closing);
-        if (out_valid && !out_last) begin
-          period_o.next_valid <= 1'b1;
-          period_o.next_n     <= head_n_q[IDX_W-1:0] + 1'b1;
-        end else if (out_last) begin
-          period_o.next_valid <= follow_due_q;
-        end else if (head_live && head_n_q == '1 && !drop_q[head]) begin
-          period_o.next_valid <= 1'b1;
-        end
       end
     end
   end

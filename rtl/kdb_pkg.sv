@@ -64,7 +64,6 @@ package kdb_pkg;
   localparam int D_W = 20;
   localparam int E_W = 36;
   localparam int FACE_W = 36;
-  localparam int RECIP_W = 32;
   localparam int T_START_W = 16;
 
   // Interpolation, apodization and sums
@@ -195,8 +194,6 @@ package kdb_pkg;
     logic                 start;
     kdb_out_tag_t         tag;
     logic [LSAMPLE_W-1:0] m;
-    logic                 next_valid;
-    logic [IDX_W-1:0]     next_n;
     logic                 set_sel;
     logic [RING_AW-1:0]   line_base;
     logic [LSAMPLE_W-1:0] own_end;

@@ -111,8 +111,6 @@ module tb_kdb_line_seq;
   int                        exp_queue;
   kdb_use_t                  use_d1;
   kdb_use_t                  use_d2;
-  bit                        prev_valid;
-  kdb_period_t               prev_period;
   int                        errors;
   int                        mismatches;
 
@@ -132,7 +130,7 @@ module tb_kdb_line_seq;
   function automatic kdb_use_t model_use();
     kdb_use_t value = '0;
     value.lines = 4'(lines.size());
-    value.any = queue_m.size() != 0 || lines.size() != 0;
+    value.any   = queue_m.size() != 0 || lines.size() != 0;
     foreach (queue_m[q]) begin
       value.win_bank[queue_m[q].win_bank] = 1'b1;
       value.fir_bank[queue_m[q].fir_bank] = 1'b1;
@@ -163,7 +161,6 @@ module tb_kdb_line_seq;
     exp_queue = 0;
     use_d1 = '0;
     use_d2 = '0;
-    prev_valid = 1'b0;
     waiting = 0;
   endfunction
 
@@ -236,16 +233,7 @@ module tb_kdb_line_seq;
         if (line_tab[period.tag.entry].line_id !== period.tag.line_id) begin
           fail("line table entry does not hold the line of the tag");
         end
-        if (!period.tag.drop) begin
-          if (prev_valid && !(prev_period.next_valid && prev_period.next_n == period.tag.n)) begin
-            fail("next_n of the previous period did not announce this output");
-          end
-        end
-      end else if (prev_valid && prev_period.next_valid) begin
-        fail("next_valid announced a period without output");
       end
-      prev_valid  = 1'b1;
-      prev_period = period;
     end
   endtask
 

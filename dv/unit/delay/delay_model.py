@@ -152,8 +152,10 @@ def delay_index(x):
     return np.where(x < 64, 0, (isqrt_vec(q) + 1) >> 1)
 
 
-def recip(n):
-    return np.where(n == 0, 0, (2**32 - 1) // np.maximum(n, 1))
+def window_index(lam, n):
+    """F-number window index: 64 + floor(lambda / 4n) clamped to the table, 64 at n = 0."""
+    quotient = np.floor_divide(lam, 4 * np.maximum(n, 1))
+    return np.where(n == 0, 64, np.clip(64 + quotient, 0, 127))
 
 
 def context_table(probe, channels, cfg_beams):
@@ -206,7 +208,7 @@ def expected(probe, table):
     if probe.regs["ap_fixed"]:
         win = np.broadcast_to(fixed_idx, pos.shape)
     else:
-        win = np.clip(64 + ((table["lambda"] * recip(n)) >> 34), 0, 127)
+        win = window_index(table["lambda"], n)
     otherwise = otherwise_active(probe, table)
     active = otherwise & ~clamped
     tap0 = (pos_c >> 4) - 1

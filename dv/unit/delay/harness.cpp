@@ -249,17 +249,6 @@ int main(int argc, char** argv) {
         top->per_m = p.n + l.holdoff;
         top->per_set = l.set;
         top->holdoff = l.holdoff;
-        bool nv = false;
-        int nn = 0;
-        if (next_period + 1 < periods.size()) {
-          const Period& q = periods[next_period + 1];
-          if (q.valid && !q.drop) {
-            nv = true;
-            nn = q.n;
-          }
-        }
-        top->per_next_valid = nv;
-        top->per_next_n = nn;
         next_period++;
         next_start = cycle + l.period;
       }

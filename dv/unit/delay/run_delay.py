@@ -133,6 +133,13 @@ def directed_probes():
     probes.append(make_probe(elems, [(0.0, 0.0)], steer, [-640] * 4, 8, 1400, 4, depth=1024,
                              fnum=0.5, name="45 degree near field"))
 
+    # Pitch of exactly 8 samples at F = 1.5, so that lambda / 4n is often a whole number of
+    # either sign: 50 MHz and 1,562.5 m/s give 32 samples per millimetre
+    elems = flat_array(128, 0.25, 0)
+    origin = [(elems[0][j], 0.0) for j in (10, 27, 40, 57)]
+    probes.append(make_probe(elems, origin, [0.0] * 4, [0] * 4, 8, 1562.5, 4, depth=1024,
+                             fnum=1.5, name="window ties"))
+
     # Convex R = 60 mm, 256 elements at 0.3 mm, one slice per position
     for position in range(4):
         elems = convex_array(256, 0.3, 60.0, position)
@@ -293,6 +300,14 @@ def main():
                     early = int(np.sum(act & (pos_c < 16)))
                     note += f", {early} active reads with taps before the trigger"
                     check(early > 0, f"{p.name}: no taps before the trigger")
+                if p.name == "window ties":
+                    n = np.arange(p.depth)[:, None, None]
+                    lam = p.table["lambda"]
+                    divisor = 4 * np.maximum(n, 1)
+                    tie = (n > 0) & (lam % divisor == 0) & exp["otherwise"]
+                    ties = [int(np.sum(tie & (lam > 0))), int(np.sum(tie & (lam < 0)))]
+                    note += f", {ties[0]} and {ties[1]} active exact quotients of positive and negative lambda"
+                    check(min(ties) > 0, f"{p.name}: no exact quotient of both signs")
                 if p.name.startswith("convex R60"):
                     edge = int(np.max(np.where(act, pos_c / 16.0 - np.arange(p.depth)[:, None, None],
                                                -1e9)))

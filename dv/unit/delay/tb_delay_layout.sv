@@ -111,17 +111,14 @@ module tb_delay_layout;
   end
 
   // Run one period
-  task automatic run_period(input bit valid, input bit drop, input int n, input bit next_valid,
-                            input int next_n);
-    period            = '0;
-    period.start      = 1'b1;
-    period.tag.valid  = valid;
-    period.tag.drop   = drop;
-    period.tag.first  = valid && n == 0;
-    period.tag.n      = IDX_W'(n);
-    period.m          = LSAMPLE_W'(n + HOLDOFF);
-    period.next_valid = next_valid;
-    period.next_n     = IDX_W'(next_n);
+  task automatic run_period(input bit valid, input bit drop, input int n);
+    period           = '0;
+    period.start     = 1'b1;
+    period.tag.valid = valid;
+    period.tag.drop  = drop;
+    period.tag.first = valid && n == 0;
+    period.tag.n     = IDX_W'(n);
+    period.m         = LSAMPLE_W'(n + HOLDOFF);
     @(negedge clk);
     period.start = 1'b0;
     repeat (PERIOD - 1) @(negedge clk);
@@ -173,10 +170,10 @@ module tb_delay_layout;
 
     // Idle, dropped and output periods
     $display("layout: %0d output periods", OUTPUTS);
-    run_period(1'b0, 1'b0, 0, 1'b0, 0);
-    run_period(1'b1, 1'b1, 0, 1'b1, 0);
-    for (int n = 0; n < OUTPUTS; n++) run_period(1'b1, 1'b0, n, n + 1 < OUTPUTS, n + 1);
-    run_period(1'b0, 1'b0, 0, 1'b0, 0);
+    run_period(1'b0, 1'b0, 0);
+    run_period(1'b1, 1'b1, 0);
+    for (int n = 0; n < OUTPUTS; n++) run_period(1'b1, 1'b0, n);
+    run_period(1'b0, 1'b0, 0);
     repeat (20) @(negedge clk);
 
     check(order_errors == 0, $sformatf("%0d ordering errors", order_errors));

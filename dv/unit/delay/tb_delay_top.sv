@@ -38,8 +38,6 @@ module tb_delay_top
     input  logic [          2:0] per_entry,
     input  logic [    IDX_W-1:0] per_n,
     input  logic [LSAMPLE_W-1:0] per_m,
-    input  logic                 per_next_valid,
-    input  logic [    IDX_W-1:0] per_next_n,
     input  logic                 per_set,
     output logic                 slot_valid,
     output logic [   SLOT_W-1:0] slot_idx,
@@ -96,17 +94,15 @@ module tb_delay_top
       };
 
   always_comb begin
-    period            = '0;
-    period.start      = per_start;
-    period.tag.valid  = per_valid;
-    period.tag.first  = per_first;
-    period.tag.drop   = per_drop;
-    period.tag.entry  = per_entry;
-    period.tag.n      = per_n;
-    period.m          = per_m;
-    period.next_valid = per_next_valid;
-    period.next_n     = per_next_n;
-    period.set_sel    = per_set;
+    period           = '0;
+    period.start     = per_start;
+    period.tag.valid = per_valid;
+    period.tag.first = per_first;
+    period.tag.drop  = per_drop;
+    period.tag.entry = per_entry;
+    period.tag.n     = per_n;
+    period.m         = per_m;
+    period.set_sel   = per_set;
   end
 
   kdb_ctx_setup #(

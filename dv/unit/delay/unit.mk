@@ -6,7 +6,6 @@ DELAY_BUILD := build/delay
 DELAY_RTL := $(RTL_PKG) \
 	rtl/kdb_setup_mul.sv \
 	rtl/kdb_isqrt.sv \
-	rtl/kdb_recip.sv \
 	rtl/kdb_ctx_setup.sv \
 	rtl/kdb_delay_engine.sv \
 	rtl/kdb_delay_gen.sv
@@ -30,7 +29,7 @@ $(DELAY_HARNESS): $(DELAY_RTL) $(DELAY_TB) $(DELAY_DIR)/harness.cpp
 
 test-delay: $(DELAY_HARNESS)
 	@echo "delay: layout configuration in the simulator"
-	$(SIM_SV) $(SIM_SV_FLAGS) $(DELAY_RTL) $(DELAY_LAYOUT_TB) --top tb_delay_layout --seed $(DELAY_SEED)
+	$(SIM_SV) $(SIM_SV_FLAGS) $(DELAY_RTL) $(DELAY_LAYOUT_TB) $(SIM_TOP) tb_delay_layout $(SIM_SEED) $(DELAY_SEED)
 	@echo "delay: product configuration, directed lines and the geometry sweep"
 	python3 $(DELAY_DIR)/run_delay.py --harness $(DELAY_HARNESS) --work $(DELAY_BUILD) \
-		--sweep $(DELAY_SWEEP) --seed $(DELAY_SEED)
+		--sweep $(DELAY_SWEEP) $(SIM_SEED) $(DELAY_SEED)
