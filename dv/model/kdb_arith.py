@@ -139,16 +139,26 @@ def track_delay(c_int, a_int, outputs, max_step=8):
     return result, limited
 
 
-# Shared reciprocal
+# Aperture and window index, F-number mode
 
 
-def reciprocal(n):
-    return 0 if n == 0 else ((1 << 32) - 1) // n
+def window_index(lam, n):
+    """clamp(64 + floor(lam / 4n), 0, 127), floor toward minus infinity; 64 at n = 0."""
+    if n == 0:
+        return 64
+    return min(max(64 + lam // (4 * n), 0), 127)
 
 
-def np_reciprocal(n):
-    n = np.asarray(n, dtype=np.int64)
-    return np.where(n == 0, 0, ((1 << 32) - 1) // np.maximum(n, 1))
+def np_window_index(lam, n):
+    lam = np.asarray(lam, dtype=np.int64)
+    if n == 0:
+        return np.full(lam.shape, 64, dtype=np.int64)
+    return np.clip(64 + np.floor_divide(lam, 4 * n), 0, 127)
+
+
+def np_inside(lam, n):
+    """|lam| <= 256 n; only lam = 0 at n = 0."""
+    return np.abs(np.asarray(lam, dtype=np.int64)) <= 256 * n
 
 
 # Interpolation coefficients

@@ -52,6 +52,12 @@ SliceModel(channels=64, beams=4, position=0, terminal=True)
       16 fraction bits (dx, dz: shift by 33, a, l, alpha: by 30, c: by 16,
       beta: by 44). Elsewhere ``rnd(v, f)`` shifts right by f, half up.
     * The global element index is ``channels * position + j``.
+    * λ = rnd(F_i·l_i, 18), saturated to 26 bits, is 4F·l in 1/256 sample;
+      inside when |λ| ≤ 256·n, window index clamp(64 + floor(λ / 4n), 0, 127),
+      floor toward minus infinity, and 64 at n = 0.
+    * A dropped line's turn on the cascade has tag line_id, first and mark
+      set and every sum zero.
+    * ``STATUS.lines`` counts line table entries until they are freed.
     * A line dropped at a trigger after acquiring 1 to 255 samples takes its
       turn at line sample L with one termination beat per active beam. A
       line that acquired nothing (two triggers with no accepted enable
@@ -110,6 +116,7 @@ FIFO_DEPTH = 2048
 COH_DELAY = 16
 FREE_DELAY = 64
 MAX_STEP = 8
+LAMBDA_W = 26
 WEIGHT_ONE = 32768
 CHUNK = 256
 ID_VALUE = 0x4B444246
@@ -276,7 +283,7 @@ def context_constants(elem, desc, position, channels, beams):
             alpha = ka.rnd(dx * nx_elem + dz * nz_elem, 30)
             beta = ka.rnd(sin_b * nx_elem + cos_b * nz_elem, 44)
             d0 = ka.delay_index(c_int)
-            lam = ka.rnd(desc["fnum"] * lat, 22)
+            lam, _ = ka.sat(ka.rnd(desc["fnum"] * lat, 18), LAMBDA_W)
             nu = lat * desc["inv_h"]
             consts["a"][channel, beam] = a_int
             consts["c"][channel, beam] = c_int
@@ -426,8 +433,13 @@ class SliceModel:
 
     def _status(self):
         any_use, win, fir = self.table_use()
-        return (len(self.queue) | (len(self.table) << 4) | (int(any_use) << 8) | (win << 9)
-                | (fir << 11))
+        fields = REGMAP["STATUS"].fields
+        value = 0
+        for name, field_value in (("queue_count", len(self.queue)), ("lines", len(self.table)),
+                                  ("any_in_use", int(any_use)), ("win_in_use", win),
+                                  ("fir_in_use", fir)):
+            value = fields[name].put(value, field_value)
+        return value
 
     # APB
 
@@ -704,8 +716,8 @@ class SliceModel:
             window = consts["fixed_idx"]
         else:
             lam = consts["lam"]
-            inside = np.abs(lam) <= 16 * n
-            window = np.clip(64 + ((lam * ka.reciprocal(n)) >> 30), 0, 127)
+            inside = ka.np_inside(lam, n)
+            window = ka.np_window_index(lam, n)
         facing = 2 * consts["alpha"] + n * consts["beta"] > 0
         enabled = consts["enabled"].astype(bool)
         candidate = enabled & inside & facing

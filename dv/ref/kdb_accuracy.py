@@ -22,6 +22,25 @@ CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
 EXAMPLE_LINE = json.loads((CASES / "example_line.json").read_text())
 EXAMPLE_LINE["steer_deg"] = tuple(EXAMPLE_LINE["steer_deg"])
 
+# Target of the requirements: I/Q error energy at least 60 dB below signal
+TARGET_DB = -60.0
+
+# Depth of the top-level runs, past the 20 mm cyst at k = 10
+ACCURACY_DEPTH = 1280
+
+# The example line on three probe kinds, linear and convex beams one pitch apart,
+# and linear_tie: pitch 0.308 mm at 40 MS/s and F 1.5 make 4F.l a multiple of
+# 48 samples, so window indices fall on exact quotients of lambda / 4n
+GEOMETRY_CASES = {
+    "phased": dict(EXAMPLE_LINE, depth=ACCURACY_DEPTH),
+    "linear": dict(EXAMPLE_LINE, geom="linear", pitch_mm=0.3, steer_deg=(0.0,) * 4,
+                   depth=ACCURACY_DEPTH),
+    "convex": dict(EXAMPLE_LINE, geom="convex", pitch_mm=0.3, radius_mm=40.0,
+                   steer_deg=(0.0,) * 4, depth=ACCURACY_DEPTH),
+    "linear_tie": dict(EXAMPLE_LINE, geom="linear", pitch_mm=0.308, k=10, fnum=1.5,
+                       steer_deg=(0.0,) * 4, depth=ACCURACY_DEPTH),
+}
+
 
 def field(setup, register, name):
     return REGMAP[register].fields[name].get(setup.regs[register])
@@ -53,6 +72,16 @@ def model_line(depth=1024, k=10, seed=1, channels=64, beams=4, **line_args):
     for index in range(periods):
         model.period(echo[index], triggers_before=int(index == 0))
     return setup, echo, list(model.beats)
+
+
+def line_lambdas(setup, channels=64, beams=4):
+    """The model's scaled lateral offsets lambda (channels, beams) of a line."""
+    model = SliceModel(channels=channels, beams=beams)
+    for addr, value in setup.writes[0]:
+        if not model.apb_write(addr, value):
+            raise RuntimeError(f"model refused the write of 0x{value:08x} to 0x{addr:03x}")
+    model.period(np.zeros(channels, dtype=np.int64), triggers_before=1)
+    return np.array(model.lines[0].contexts.consts["lam"])
 
 
 def reference_line(setup, echo):

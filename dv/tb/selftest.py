@@ -8,7 +8,8 @@ import numpy as np
 
 import kdb_ref
 import kdb_scatter
-from kdb_accuracy import EXAMPLE_LINE, line_error, model_line, reference_line
+from kdb_accuracy import (EXAMPLE_LINE, GEOMETRY_CASES, TARGET_DB, line_error, line_lambdas,
+                          model_line, reference_line)
 from kdb_geom import GeometricModel
 
 passed = 0
@@ -67,19 +68,26 @@ setup, echo_data, beats = model_line(**EXAMPLE_LINE)
 error = line_error(reference_line(setup, echo_data), beats, setup)
 print(f"example line: model against float reference {error:.1f} dB ({time.time() - start:.1f} s)",
       flush=True)
-check(error <= -60.0, f"example line: model at least 60 dB below signal ({error:.1f} dB)")
+check(error <= TARGET_DB, f"example line: model at least 60 dB below signal ({error:.1f} dB)")
 
-# Report wider geometries as known issues, because the window index of the
-# specification has integer lateral precision and costs a few dB there
-for geom, args in (("phased", {"steer_deg": (-20.0, -6.0, 6.0, 20.0)}),
-                   ("linear", {"steer_deg": (0.0, 0.0, 0.0, 0.0), "pitch_mm": 0.3}),
-                   ("convex", {"steer_deg": (0.0, 0.0, 0.0, 0.0), "radius_mm": 40.0,
-                               "pitch_mm": 0.3})):
-    setup, echo_data, beats = model_line(geom=geom, depth=1024, k=10, **args)
+# The geometries of the top-level accuracy test, and a wide phased sector
+cases = dict(GEOMETRY_CASES)
+cases["phased, steered to 20 degrees"] = dict(EXAMPLE_LINE, steer_deg=(-20.0, -6.0, 6.0, 20.0),
+                                               depth=1024)
+for name, args in cases.items():
+    start = time.time()
+    setup, echo_data, beats = model_line(**args)
+    if name == "linear_tie":
+        # Every lambda / 4n is an integer at n = 1024, of both signs inside the clamp
+        lam = line_lambdas(setup)
+        quotient = lam // (4 * 1024)
+        check(np.all(lam % (4 * 1024) == 0) and np.any((quotient > 0) & (quotient < 63))
+              and np.any((quotient < 0) & (quotient > -64)),
+              f"linear_tie: every element on an exact window index at n = 1024 "
+              f"(lambda from {lam.min()} to {lam.max()})")
     error = line_error(reference_line(setup, echo_data), beats, setup)
-    verdict = "meets" if error <= -60.0 else "KNOWN ISSUE, misses"
-    print(f"{geom}: model against float reference {error:.1f} dB, {verdict} the 60 dB target",
-          flush=True)
+    print(f"{name}: {time.time() - start:.1f} s", flush=True)
+    check(error <= TARGET_DB, f"{name}: model at least 60 dB below signal ({error:.1f} dB)")
 
 print(f"{passed} passed, {failed} failed")
 sys.exit(1 if failed else 0)

@@ -1,39 +1,71 @@
-"""Output accuracy target on scatterer echoes, coherence off."""
+"""Output accuracy on scatterer echoes, coherence off, four geometries."""
 
 import cocotb
 import numpy as np
 
-from kdb_accuracy import ACCURACY_GAIN_SHIFT, EXAMPLE_LINE, line_echoes, line_error, reference_line
+from kdb_accuracy import (ACCURACY_GAIN_SHIFT, GEOMETRY_CASES, TARGET_DB, line_echoes, line_error,
+                          reference_line)
 from kdb_env import check_against_model, make_env, push_line, read_status
 
-TARGET_DB = -60.0
 TAIL = 120
 
 
-@cocotb.test()
-async def output_accuracy(dut):
-    args = dict(EXAMPLE_LINE)
+async def accuracy_case(dut, geom):
+    args = dict(GEOMETRY_CASES[geom])
     k = args.pop("k")
-    env = await make_env(dut, k=k, name="output_accuracy", watchdog_cycles=80000 * k)
-    beams = env.beams
-    args["steer_deg"] = args["steer_deg"][:beams]
+    env = await make_env(dut, k=k, name=f"accuracy_{geom}", watchdog_cycles=40000 * k)
+    args["steer_deg"] = tuple(args["steer_deg"])[:env.beams]
     setup = await push_line(env, holdoff="auto", gain_shift=ACCURACY_GAIN_SHIFT, **args)
+    env.results.check(not setup.failed, f"{geom}: every register write accepted")
     periods = args["depth"] + setup.holdoff + TAIL
     echo = line_echoes(setup, periods, k)
-    env.log.info("echoes: %d periods, peak %d", periods, int(np.abs(echo).max()))
+    env.log.info("%s: depth %d, hold-off %d, %d periods of echoes, peak %d", geom, args["depth"],
+                 setup.holdoff, periods, int(np.abs(echo).max()))
     await env.run_periods(echo, triggers={0: 0})
     await env.drain()
     status = await read_status(env)
-    check_against_model(env, "accuracy")
-    env.results.check(status["FLAGS"] == 0, f"no flag raised (0x{status['FLAGS']:03x})")
+    check_against_model(env, geom)
+    env.results.check(status["FLAGS"] == 0, f"{geom}: no flag raised (0x{status['FLAGS']:03x})")
     reference = reference_line(setup, echo)
-    seen = env.seen_beats()
+
+    # The model's figure, for telling a datapath slip from a model one
     try:
-        error = line_error(reference, seen, setup)
+        model_error = line_error(reference, env.expected_beats(), setup)
+        env.log.info("%s: model I/Q error energy against the float reference: %.2f dB", geom,
+                     model_error)
     except ValueError as problem:
-        env.results.check(False, f"accuracy: stream does not hold the line ({problem})")
+        env.log.error("%s: model stream does not hold the line (%s)", geom, problem)
+
+    try:
+        error = line_error(reference, env.seen_beats(), setup)
+    except ValueError as problem:
+        env.results.check(False, f"{geom}: stream does not hold the line ({problem})")
     else:
-        env.log.info("I/Q error energy against the float reference: %.2f dB", error)
-        env.results.check(error <= TARGET_DB, f"error energy {error:.2f} dB, target {TARGET_DB} dB")
+        env.log.info("ACCURACY %s: I/Q error energy %.2f dB against the float reference "
+                     "(target %.1f dB)", geom, error, TARGET_DB)
+        env.results.check(error <= TARGET_DB, f"{geom}: error energy {error:.2f} dB, "
+                                              f"target {TARGET_DB} dB")
     env.results.finish()
     env.stop()
+
+
+@cocotb.test()
+async def accuracy_phased(dut):
+    """The requirements' example line, shortened."""
+    await accuracy_case(dut, "phased")
+
+
+@cocotb.test()
+async def accuracy_linear(dut):
+    await accuracy_case(dut, "linear")
+
+
+@cocotb.test()
+async def accuracy_convex(dut):
+    await accuracy_case(dut, "convex")
+
+
+@cocotb.test()
+async def accuracy_linear_tie(dut):
+    """Pitch 0.308 mm at 40 MS/s with F 1.5: exact window index quotients."""
+    await accuracy_case(dut, "linear_tie")

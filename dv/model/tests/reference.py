@@ -1,6 +1,7 @@
 # Scalar reference of the slice datapath, written from the specification
 
 import math
+from fractions import Fraction
 from math import isqrt
 
 
@@ -25,10 +26,17 @@ def constants(element, beam, scale, fnum, inv_h, ap_fixed):
         "alpha": rnd(dx * nx_elem + dz * nz_elem, 30),
         "beta": rnd(sin_b * nx_elem + cos_b * nz_elem, 44),
     }
-    result["lam"] = rnd(fnum * result["l"], 22)
+    result["lam"] = sat(rnd(fnum * result["l"], 18), 26)
     result["nu"] = result["l"] * inv_h
     result["ap_fixed"] = ap_fixed
     return result
+
+
+def window_index(lam, n):
+    """64 + floor(lam / 4n) by exact rational arithmetic, clamped; 64 at n = 0."""
+    if n == 0:
+        return 64
+    return min(max(64 + math.floor(Fraction(lam, 4 * n)), 0), 127)
 
 
 def delay_index(x_value):
@@ -53,9 +61,8 @@ def context_output(const, t_start, n, holdoff, enabled):
         inside = abs(const["nu"]) <= 1 << 47
         window = min(max(64 + (const["nu"] >> 41), 0), 127)
     else:
-        inside = abs(const["lam"]) <= 16 * n
-        recip = ((1 << 32) - 1) // n if n else 0
-        window = min(max(64 + ((const["lam"] * recip) >> 30), 0), 127)
+        inside = abs(const["lam"]) <= 256 * n
+        window = window_index(const["lam"], n)
     facing = 2 * const["alpha"] + n * const["beta"] > 0
     candidate = enabled and inside and facing
     return clamped, candidate and clamped == position, window, candidate and clamped != position

@@ -61,13 +61,33 @@ def test_recurrence_limits_steps():
     assert tracked[-1] <= exact[-1]
 
 
-def test_reciprocal():
-    assert ka.reciprocal(0) == 0
-    for n in (1, 2, 3, 7, 1000, 16383):
-        value = ka.reciprocal(n)
-        assert value * n <= (1 << 32) - 1 < (value + 1) * n
-    vector = ka.np_reciprocal(np.arange(0, 16384))
-    assert all(int(vector[n]) == ka.reciprocal(n) for n in range(0, 16384, 97))
+def test_window_index_exact_quotient():
+    # Hand values: ties for positive and negative lambda, n = 0, clamps
+    cases = {(24576, 192): 96, (-24576, 192): 32, (24576, 193): 95, (-24576, 193): 32,
+             (24576, 191): 96, (-24576, 191): 31, (4, 1): 65, (-4, 1): 63, (3, 1): 64,
+             (-3, 1): 63, (-1, 1): 63, (0, 1): 64, (256 * 7, 7): 127, (-256 * 7, 7): 0,
+             (252 * 7, 7): 127, (-252 * 7, 7): 1, (0, 0): 64, (5, 0): 64, (-5, 0): 64,
+             ((1 << 25) - 1, 1): 127, (-(1 << 25), 1): 0, (-(1 << 25), 1 << 17): 0,
+             (1 << 23, 1 << 16): 96, (-(1 << 23), 1 << 16): 32}
+    for (lam, n), window in cases.items():
+        assert ka.window_index(lam, n) == window, (lam, n)
+        assert int(ka.np_window_index(np.array([lam]), n)[0]) == window, (lam, n)
+        assert reference.window_index(lam, n) == window, (lam, n)
+    # Every multiple of 4n is a tie; sweep around them and compare with Fraction
+    rng = np.random.default_rng(11)
+    for n in list(range(0, 300)) + list(rng.integers(300, 1 << 16, 60)):
+        n = int(n)
+        span = 256 * max(n, 1) + 8
+        lams = list(range(-span, span + 1, max(1, n))) + [4 * n * q + d for q in range(-66, 67)
+                                                           for d in (-1, 0, 1)]
+        lams += [int(v) for v in rng.integers(-(1 << 25), 1 << 25, 50)]
+        vector = ka.np_window_index(np.array(lams, dtype=np.int64), n)
+        for lam, value in zip(lams, vector):
+            expected = reference.window_index(lam, n)
+            assert ka.window_index(lam, n) == expected == int(value), (lam, n)
+        inside = ka.np_inside(np.array(lams, dtype=np.int64), n)
+        assert [bool(v) for v in inside] == [abs(lam) <= 256 * n for lam in lams]
+    assert list(ka.np_inside(np.array([0, 1, -1]), 0)) == [True, False, False]
 
 
 def test_lagrange_table_against_float_formula():

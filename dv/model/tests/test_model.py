@@ -1,5 +1,8 @@
 # Slice and chain model against the specification and independent references
 
+import math
+from fractions import Fraction
+
 import numpy as np
 import pytest
 from scipy import signal
@@ -317,14 +320,141 @@ def test_context_constants_round_half_up_to_16_bits():
     assert km.context_constants(elem, desc, 0, 1, 1)["beta"][0, 0] == 1
     beam.update(sin=-(1 << 30))
     assert km.context_constants(elem, desc, 0, 1, 1)["beta"][0, 0] == 0
-    # lambda = rnd(F * l, 22): F = 1 (2^12), l = 2^9 * 2^-16 gives exactly 1/2
+    # lambda = rnd(F * l, 18): F = 1 (2^12), l = 2^5 * 2^-16 gives exactly 1/2
     elem = np.array([[0, 0, 0, 1 << 30]], dtype=np.int64)
-    beam.update(sin=0, origin_x=-(1 << 10))
+    beam.update(sin=0, origin_x=-(1 << 6))
     consts = km.context_constants(elem, desc, 0, 1, 1)
-    assert consts["lat"][0, 0] == 1 << 9 and consts["lam"][0, 0] == 1
-    beam.update(origin_x=1 << 10)
+    assert consts["lat"][0, 0] == 1 << 5 and consts["lam"][0, 0] == 1
+    beam.update(origin_x=1 << 6)
     consts = km.context_constants(elem, desc, 0, 1, 1)
-    assert consts["lat"][0, 0] == -(1 << 9) and consts["lam"][0, 0] == 0
+    assert consts["lat"][0, 0] == -(1 << 5) and consts["lam"][0, 0] == 0
+    # 4F.l in 1/256 sample: F = 1.5, l = 10 samples gives 60 samples
+    beam.update(origin_x=-(20 << 16))
+    consts = km.context_constants(elem, dict(desc, fnum=6144), 0, 1, 1)
+    assert consts["lat"][0, 0] == 10 << 16 and consts["lam"][0, 0] == 60 * 256
+
+
+def test_lambda_saturates_to_26_bits():
+    # l = 2^14 samples with F = 4 (2^14) is 2^26 before saturation
+    elem = np.array([[0, 0, 0, 1 << 30]], dtype=np.int64)
+    beam = {"origin_x": -(1 << 31), "origin_z": 0, "sin": 0, "cos": 1 << 30, "t_start": 0,
+            "nco_phase": 0}
+    desc = {"scale": 1 << 32, "fnum": 1 << 14, "inv_h": 1 << 31, "dax_log2g": 0, "beams": 1,
+            "beam": [beam]}
+    consts = km.context_constants(elem, desc, 0, 1, 1)
+    assert consts["lat"][0, 0] == 1 << 30 and consts["lam"][0, 0] == (1 << 25) - 1
+    beam.update(origin_x=(1 << 31) - 1)
+    consts = km.context_constants(elem, desc, 0, 1, 1)
+    assert consts["lam"][0, 0] == -(1 << 25)
+    # Just inside 26 bits with F = 1 is not saturated
+    desc["fnum"] = 1 << 12
+    consts = km.context_constants(elem, desc, 0, 1, 1)
+    assert consts["lam"][0, 0] == -(1 << 24)
+
+
+def aperture_line(lateral_samples, fnum_raw, depth=256, ahead_samples=0):
+    """Model with one element at the origin facing z and one beam offset laterally."""
+    model = km.SliceModel(channels=16, beams=2, record_reads=True)
+    assert model.apb_write(0x40C, 1 << 30)
+    assert model.apb_write(ADDR["HOLDOFF"], 256)
+    offset = int(lateral_samples * (1 << 23))
+    # One sample per mm, so l in samples equals the origin offset in mm
+    regs = {"DESC_SCALE": 1 << 26, "DESC_FNUM": fnum_raw, "DESC_ORIGIN_X[0]": -offset & 0xFFFFFFFF,
+            "DESC_ORIGIN_Z[0]": int(ahead_samples * (1 << 23)) & 0xFFFFFFFF,
+            "DESC_LINE": 1 << 8, "DESC_DEPTH": depth}
+    for name, value in regs.items():
+        assert model.apb_write(ADDR[name], value)
+    assert model.apb_write(ADDR["DESC_PUSH"], 1)
+    return model
+
+
+def run_aperture_line(model, depth):
+    for period in range(depth + 256):
+        model.period(np.zeros(16), int(period == 0))
+    seen = {reads["n"]: reads for reads in model.read_log}
+    assert sorted(seen) == list(range(depth))
+    return seen
+
+
+def exact_window(lam, n):
+    """Window index of the specification from the rational quotient."""
+    if n == 0:
+        return 64
+    return min(max(64 + math.floor(Fraction(lam, 4 * n)), 0), 127)
+
+
+@pytest.mark.parametrize("lateral,fnum_raw", [(2.0, 4096), (3.25, 6144), (10.0, 2048),
+                                              (0.125, 4096), (7.0, 16384), (-5.5, 4096),
+                                              (-2.0, 4096)])
+def test_aperture_and_window_index(lateral, fnum_raw):
+    model = aperture_line(lateral, fnum_raw)
+    lam = (fnum_raw * int(lateral * 65536) + (1 << 17)) >> 18
+    four_fl = Fraction(4 * fnum_raw, 4096) * Fraction(lateral)
+    assert lam == 256 * four_fl
+    seen = run_aperture_line(model, 256)
+    assert model.lines[0].contexts.consts["lam"][0, 0] == lam
+    entered = None
+    ties = 0
+    for n in range(256):
+        # Facing only from n = 1: alpha is 0 and beta is 1
+        active = n >= 1 and abs(four_fl) <= n
+        window = exact_window(lam, n)
+        if n:
+            # 64 + 64.4F.l / n from the geometry, independent of lambda
+            assert window == min(max(64 + math.floor(64 * four_fl / n), 0), 127), n
+            ties += (64 * four_fl / n).denominator == 1 and 0 < window < 127
+        assert bool(seen[n]["active"][0, 0]) == active, n
+        assert seen[n]["window"][0, 0] == window, n
+        assert not seen[n]["active"][0, 1]
+        if active and entered is None:
+            entered = n
+    # The aperture opens at the first n with |lambda| <= 256 n
+    assert entered == max(1, math.ceil(abs(four_fl)))
+    if lateral in (2.0, -2.0):
+        # 512 / n is an integer index inside the clamp at n = 16, 32, 64 and 128
+        assert ties == 4
+
+
+# One pitch of 0.308 mm at 40 MS/s is 16 samples; with F 1.5, 4F.l = 96 samples
+# and lambda = 24576, so lambda / 4n is an integer wherever n divides 6144
+PITCH_TIES = {
+    16.0: {95: 127, 96: 127, 97: 127, 127: 112, 128: 112, 129: 111, 191: 96, 192: 96,
+           193: 95, 255: 88, 256: 88, 257: 87, 383: 80, 384: 80, 385: 79},
+    -16.0: {95: 0, 96: 0, 97: 0, 127: 15, 128: 16, 129: 16, 191: 31, 192: 32, 193: 32,
+            255: 39, 256: 40, 257: 40, 383: 47, 384: 48, 385: 48},
+}
+
+
+@pytest.mark.parametrize("lateral", sorted(PITCH_TIES))
+def test_window_index_exact_ties(lateral):
+    model = aperture_line(lateral, 6144, depth=400)
+    seen = run_aperture_line(model, 400)
+    lam = model.lines[0].contexts.consts["lam"][0, 0]
+    assert lam == (24576 if lateral > 0 else -24576)
+    for n, window in PITCH_TIES[lateral].items():
+        assert seen[n]["window"][0, 0] == window, n
+        assert bool(seen[n]["active"][0, 0]) == (n >= 96), n
+    if lateral > 0:
+        # The former estimate floor(lambda.floor((2^32 - 1) / n) / 2^34) is one short here
+        assert all(64 + (lam * (((1 << 32) - 1) // n) >> 34) == PITCH_TIES[lateral][n] - 1
+                   for n in (128, 192, 256, 384))
+
+
+@pytest.mark.parametrize("lateral,window_n1", [(0.0, 64), (0.125, 96), (-0.125, 32),
+                                               (1 / 256, 65), (-1 / 256, 63), (3 / 1024, 64),
+                                               (-3 / 1024, 63)])
+def test_window_index_at_output_zero(lateral, window_n1):
+    # Origin one sample ahead of the element, so it faces from n = 0
+    model = aperture_line(lateral, 4096, ahead_samples=1)
+    seen = run_aperture_line(model, 256)
+    lam = model.lines[0].contexts.consts["lam"][0, 0]
+    assert lam == int(lateral * 1024)
+    assert model.lines[0].contexts.consts["alpha"][0, 0] > 0
+    # Index 64 at n = 0 whatever lambda, inside only for lambda = 0
+    assert seen[0]["window"][0, 0] == 64
+    assert bool(seen[0]["active"][0, 0]) == (lam == 0)
+    assert seen[1]["window"][0, 0] == window_n1
+    assert seen[1]["active"][0, 0]
 
 
 def test_cascade_needs_own_output():
@@ -403,6 +533,10 @@ def test_truncate_drop_and_double_trigger():
     assert model.counters["LINES_ABORTED"] == 2
     tags = [w.tag for w in model.cascade_out]
     assert tags.count(1) == 300 and tags.count(2) == 1 and tags.count(3) == 512
+    # The dropped line's turn: tag line_id, first and mark set, all sums zero
+    turn = next(w for w in model.cascade_out if w.tag == 2)
+    assert turn.first and turn.mark and turn.sums == [0] * 12
+    assert turn.period == 300 + 400
     lines = beats_by_line(model.beats, 2)
     assert len(lines) == 3
     assert [len(lines[0][0]), len(lines[1][0]), len(lines[2][0])] == [75, 1, 128]
@@ -440,6 +574,48 @@ def test_two_triggers_without_enable():
     assert model.counters["LINES_DONE"] == 1
     assert model.counters["LINES_OUT"] == 1 and model.counters["LINES_MARKED"] == 0
     assert model.counters["LINES_DROPPED"] == 0
+
+
+def test_status_lines_until_freed():
+    status = REGMAP["STATUS"]
+    assert (status.fields["lines"].low, status.fields["lines"].width) == (4, 4)
+    model = km.SliceModel()
+    host = kh.Beamformer(model.apb_write)
+    host.line(depth=256, steer_deg=(0.0,), holdoff=300, line_id=1)
+    host.line(depth=256, steer_deg=(0.0,), line_id=2)
+
+    def lines():
+        return status.fields["lines"].get(model.apb_read(ADDR["STATUS"])[0])
+
+    assert lines() == 0
+    # Line 1 from period 0, line 2 from period 256: last outputs at 555 and 811
+    counts = {}
+    for period in range(900):
+        model.period(np.zeros(64), int(period in (0, 256)))
+        counts[period] = lines()
+    assert counts[0] == 1 and counts[255] == 1 and counts[256] == 2
+    assert counts[555 + 63] == 2 and counts[555 + 64] == 1
+    assert counts[811 + 63] == 1 and counts[811 + 64] == 0
+    assert status.fields["queue_count"].get(model.apb_read(ADDR["STATUS"])[0]) == 0
+    assert model.counters["LINES_DONE"] == 2
+
+
+def test_dropped_turn_in_chain_keeps_mark():
+    # Slices 0 and 1 both drop line 5 at a retrigger after 100 samples
+    chain = km.ChainModel(n=2)
+    for position in range(2):
+        host = kh.Beamformer(chain.writer(position), position=position)
+        host.line(elements=128, depth=256, steer_deg=(0.0,), holdoff=256, line_id=5)
+        host.line(elements=128, depth=256, steer_deg=(0.0,), holdoff=256, line_id=6)
+    for period in range(700):
+        chain.period(np.full(128, 50), int(period in (0, 100)))
+    for part in chain.slices:
+        turns = [w for w in part.cascade_out if w.tag == 5]
+        assert [(w.period, w.first, w.mark, w.sums) for w in turns] == [(256, True, True, [0] * 12)]
+    assert not chain.slices[1].flags >> km.FLAG_BIT["cascade"] & 1
+    # Line 6 follows unmarked
+    line6 = [w for w in chain.slices[1].cascade_out if w.tag == 6]
+    assert len(line6) == 256 and not any(w.mark for w in line6)
 
 
 def test_late_setup_drops_line_with_terminations_only():
