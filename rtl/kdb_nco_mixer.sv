@@ -23,7 +23,10 @@ module kdb_nco_mixer
     output logic                     sat_o
 );
 
-  localparam int STAGES = 5;
+  localparam int STAGES = 6;
+  localparam int X_LOW_W = MIX_W / 2;
+  localparam int X_HIGH_W = MIX_W - X_LOW_W;
+  localparam int PART_W = X_HIGH_W + SINE_W + 1;
   localparam int ROUND_W = SUM_W + 1;
   localparam int QUARTER_W = NCO_IDX_W - 2;
   localparam int PROD_W = MIX_W + SINE_W;
@@ -144,18 +147,39 @@ module kdb_nco_mixer
     gain_sat_d_q <= gain_sat_q;
   end
 
-  // Stage 4: products
+  // Stage 4: partial products of the sample halves
+  // Split the 18-bit sample so that each product fits one stage at the clock
+  logic signed [X_HIGH_W-1:0] x_high;
+  logic signed [X_LOW_W:0] x_low;
+  logic signed [PART_W-1:0] part_i_high_q;
+  logic signed [PART_W-1:0] part_i_low_q;
+  logic signed [PART_W-1:0] part_q_high_q;
+  logic signed [PART_W-1:0] part_q_low_q;
+  logic gain_sat_m_q;
+
+  assign x_high = x_d_q[MIX_W-1-:X_HIGH_W];
+  assign x_low  = {1'b0, x_d_q[X_LOW_W-1:0]};
+
+  always_ff @(posedge clk) begin
+    part_i_high_q <= PART_W'(x_high * cos_q);
+    part_i_low_q  <= PART_W'(x_low * cos_q);
+    part_q_high_q <= PART_W'(x_high * sin_q);
+    part_q_low_q  <= PART_W'(x_low * sin_q);
+    gain_sat_m_q  <= gain_sat_d_q;
+  end
+
+  // Stage 5: products
   logic signed [PROD_W-1:0] prod_i_q;
   logic signed [PROD_W-1:0] prod_q_q;
   logic gain_sat_p_q;
 
   always_ff @(posedge clk) begin
-    prod_i_q     <= x_d_q * cos_q;
-    prod_q_q     <= x_d_q * sin_q;
-    gain_sat_p_q <= gain_sat_d_q;
+    prod_i_q     <= (PROD_W'(part_i_high_q) <<< X_LOW_W) + PROD_W'(part_i_low_q);
+    prod_q_q     <= (PROD_W'(part_q_high_q) <<< X_LOW_W) + PROD_W'(part_q_low_q);
+    gain_sat_p_q <= gain_sat_m_q;
   end
 
-  // Stage 5: round half up and narrow, Q takes the negated product
+  // Stage 6: round half up and narrow, Q takes the negated product
   // An 18-bit sample times a table value of at most 32,767 in magnitude,
   // shifted by 15, always fits 18 bits, so the saturation is an identity.
   localparam logic signed [PROD_W:0] MIX_HALF = (PROD_W + 1)'(1) <<< (MIX_SHIFT - 1);
