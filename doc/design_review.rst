@@ -3,10 +3,11 @@ Design review
 
 The plan of the slice was reviewed before design work by reviewers who had
 only the requirements and the plan, and who worked concrete failing cases
-through it. A second reading of the plan added four cases. Every case below
-held for the plan and was fixed in the plan before the RTL was written. The
-last column names the test or run that covers the case and says whether it
-runs in CI today.
+through it. A second reading of the plan added four cases (7 to 10). Every
+case below held for the plan and was fixed in the plan before the RTL was
+written. The last column names the test that covers the case. Every one of
+these tests runs in CI unless the row says otherwise, and every one passes
+on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -58,8 +59,9 @@ runs in CI today.
        valid. A disagreeing upstream is treated as zero and flagged, and
        every slice ORs its errors into the mark.
      - Summation chain unit test with a mismatching upstream
-       (``make test-sum``) and the four-slice top-level test with a
-       withheld descriptor (``make test-chain``)
+       (``make test-sum``, in CI) and the four-slice top-level test with a
+       withheld descriptor (``make test-chain``, outside CI for its run
+       time)
    * - 5
      - An early retrigger starves the next line's setup. Line A is
        triggered at sample 0 and line B at sample 30. A's constants hold
