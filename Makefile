@@ -146,7 +146,7 @@ coverage:
 	@rm -rf $(BUILD)/coverage; mkdir -p $(BUILD)/coverage
 	@$(call collect,$(COVERAGE_TARGETS)) > $(BUILD)/coverage/runs.log 2>&1; \
 	status=$$?; grep -E '^==|passed, [0-9]+ failed$$' $(BUILD)/coverage/runs.log; \
-	files=$$(find $(BUILD) -name '*.dat' -path '*cov*' -not -path '$(BUILD)/mutants/*'); \
+	files=$$(find $(BUILD) -name '*.dat' -path '*cov*' -not -name '*__verFiles.dat' -not -path '$(BUILD)/mutants/*'); \
 	pass=0; fail=0; [ $$status -eq 0 ] && pass=1 || fail=1; \
 	if [ -z "$$files" ]; then echo "coverage: no coverage data"; fail=$$((fail + 1)); fi; \
 	for type in line branch; do \

@@ -15,6 +15,7 @@ BASEBAND_TB := dv/unit/baseband/tb_baseband.sv
 BASEBAND_SEED ?= 1
 
 UNIT_TESTS += test-baseband
+UNIT_COVERAGE += test-baseband-verilator
 
 .PHONY: test-baseband test-baseband-verilator
 
