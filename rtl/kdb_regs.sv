@@ -554,9 +554,10 @@ module kdb_regs
   logic unused_pprot;
   assign unused_pprot = ^pprot;
 
-  // Reset can cut an access short, so the check also accepts a reset in the next cycle
+  // Start only on a sampled released reset, because the release edge itself
+  // still holds the registers in reset; a new reset may cut the access short
   a_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access_first |=> pready || !rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) access_first && rst_n |=> pready || !rst_n)
   else $error("access did not complete after one wait state");
 
   a_ready_pulse :
