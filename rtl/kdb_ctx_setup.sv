@@ -659,6 +659,21 @@ module kdb_ctx_setup
       setup_rsp_o.done |-> setup_rsp_o.cycles < 16'd700)
   else $error("setup took %0d cycles", setup_rsp_o.cycles);
 
+  // Check the root where it is used, because the root pipeline carries no valid
+  localparam int ROOT_CHECK_W = 2 * ROOT_W + 2;
+  logic [ROOT_CHECK_W-1:0] root_radicand;
+  logic [ROOT_CHECK_W-1:0] root_low_square;
+  logic [ROOT_CHECK_W-1:0] root_high_square;
+
+  assign root_radicand    = ROOT_CHECK_W'(side_q[ST_ROOT].c[C_W-1:6]);
+  assign root_low_square  = ROOT_CHECK_W'(root) * ROOT_CHECK_W'(root);
+  assign root_high_square = (ROOT_CHECK_W'(root) + 1'b1) * (ROOT_CHECK_W'(root) + 1'b1);
+
+  a_root_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[ST_ROOT] |-> root_low_square <= root_radicand && root_radicand < root_high_square)
+  else $error("square root of the distance term is not exact");
+
   a_d0_rounds :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[LAT] && side_q[LAT].d0 != '0 |-> e0_q >= 0)

@@ -45,13 +45,4 @@ module kdb_isqrt #(
 
   assign root_o = stage_root[OUT_W];
 
-`ifndef SYNTHESIS
-  // Remainder stays within twice the root
-  a_remainder_bound :
-  assert property (@(posedge clk) !$isunknown(
-      stage_rem[OUT_W]
-  ) |-> stage_rem[OUT_W] <= REM_W'({stage_root[OUT_W], 1'b0}))
-  else $error("square root remainder out of range");
-`endif
-
 endmodule
