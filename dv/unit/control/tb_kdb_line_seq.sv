@@ -703,6 +703,36 @@ module tb_kdb_line_seq;
     expect_true(outputs == 146 + 256, "146 outputs before the reset and a full line after it");
     end_test();
 
+    // Enables one or two cycles after a trigger, both while the table is empty
+    // and while the previous line is in output. After 300 idle periods a stale
+    // line base of zero would put the new line's first enables in range.
+    begin_test("enable_after_trigger");
+    periods(300, 8);
+    push_line(512);
+    push_line(512);
+    cycle(0, 1);
+    periods(512, 8);
+    push_line(512);
+    cycle(0, 1);
+    periods(512, 8);
+    cycle(0, 1);
+    cycle();
+    periods(512 + 256 + DRAIN + 8, 8);
+    expect_true(outputs == 3 * 512, $sformatf("%0d outputs, expected 1536", outputs));
+    expect_true(gaps_in_output == 0, "gap between back-to-back lines");
+    expect_true(done_seen == 3, "three lines done");
+    end_test();
+
+    begin_test("enable_two_after_trigger");
+    periods(300, 8);
+    push_line(256);
+    cycle(0, 1);
+    cycle();
+    periods(256 + 256 + DRAIN + 8, 8);
+    expect_true(outputs == 256, $sformatf("%0d outputs, expected 256", outputs));
+    expect_true(done_seen == 1, "line done");
+    end_test();
+
     begin_test("random");
     for (int step_index = 0; step_index < 3000; step_index++) begin
       automatic int k = $urandom_range(8, 20);
