@@ -242,6 +242,7 @@ module tb_kdb_regs;
     logic [31:0] data;
     logic        error;
     int          index;
+    logic [5:0][31:0] near_top;
 
     table_writes = 0;
     foreach (table_mem[t, i]) table_mem[t][i] = '0;
@@ -510,6 +511,51 @@ module tb_kdb_regs;
     join
     check(data == 32'd3, $sformatf("read during increment returned %0d", data));
     expect_reg(12'h020, 32'd4);
+    end_test();
+
+    // Deposit start values near the top with a force released at once, so
+    // that the counters hold them until their next increment
+    begin_test("counter_saturation");
+    @(negedge clk);
+    for (int c = 0; c < 6; c++) begin
+      near_top[c] = 32'hFFFF_FFFF - 32'(1 + c % 2);
+    end
+    force dut.counter_q = near_top;
+    #0.1 release dut.counter_q;
+    for (int c = 0; c < 6; c++) begin
+      expect_reg(12'h020 + 12'(4 * c), near_top[c]);
+    end
+
+    // Raise every event three times, one more than the room left
+    for (int c = 0; c < 6; c++) begin
+      repeat (3) begin
+        @(negedge clk);
+        evt = '0;
+        case (c)
+          0: evt.line_done = 1'b1;
+          1: evt.line_aborted = 1'b1;
+          2: evt.trig_ignored = 1'b1;
+          3: evt.line_out = 1'b1;
+          4: evt.line_marked = 1'b1;
+          default: evt.line_dropped = 1'b1;
+        endcase
+      end
+      @(negedge clk);
+      evt = '0;
+      expect_reg(12'h020 + 12'(4 * c), 32'hFFFF_FFFF);
+    end
+
+    // Held at the top while events go on
+    for (int c = 0; c < 6; c++) begin
+      @(negedge clk);
+      evt = '{line_done: 1'b1, line_aborted: 1'b1, trig_ignored: 1'b1, line_out: 1'b1,
+              line_marked: 1'b1, line_dropped: 1'b1, default: '0};
+    end
+    @(negedge clk);
+    evt = '0;
+    for (int c = 0; c < 6; c++) begin
+      expect_reg(12'h020 + 12'(4 * c), 32'hFFFF_FFFF);
+    end
     end_test();
 
     begin_test("setup_cycles");
