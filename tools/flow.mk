@@ -38,6 +38,9 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(PNR_EXE) RUN_RECORD=1
 # Equivalence of a netlist with its RTL: $(call equiv_run,TOP,FILELIST,NETLIST,OUTDIR,STAGES)
 equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 
+# Equivalence of a mutated unit with the product RTL: $(call equiv_mutant,TOP,GOLDEN_LIST,MUTANT_LIST,OUTDIR,BUDGET_S)
+equiv_mutant = tools/mutant_equiv.sh $(1) $(2) $(3) $(4) $(5)
+
 # Summary of a synthesis folder: WNS, TNS, worst endpoint by unit, cells and macros
 SYNTH_SUMMARY := python3 tools/synth_summary.py
 
