@@ -18,12 +18,17 @@ half in control logic and half in the datapath, and picks each fault from the
 fixed list in ``dv/mutants/operators.txt``. Mutants are applied only to a copy
 of the tree under ``build/mutants/``, never to the product RTL.
 
-Run ``make mutants`` for every row or ``make mutants-ci`` for the units whose
-own tests pass (listed in ``dv/mutants/ci_targets.txt``). A result of
-``killed`` means that the named test target failed on the mutant.
-``survived`` means that it passed. A build error or a wall-clock time-out
-is never counted as a kill. Later draws only add rows, and a row leaves the
-table only if it does not build or its line is gone.
+Run ``make mutants`` for every row or ``make mutants-ci`` for the rows whose
+test target is listed in ``dv/mutants/ci_targets.txt``. Both run as many
+mutants at once as the machine has cores (``--jobs`` of
+``dv/mutants/run.py`` sets another count), print one line per mutant with
+its id first, and end with ``N passed, N failed``. A result of ``killed``
+means that the named test target failed on the mutant. ``survived`` means
+that it passed. A build error or a wall-clock time-out is never counted as
+a kill, and is reported as ``error`` with its reason. Later draws only add
+rows, and a row leaves the table only if it does not build or its line is
+gone. At most two survivors are waived, with their reasons in
+``dv/mutants/waivers.txt``.
 
 """
 
@@ -93,7 +98,11 @@ def read_table():
 
 
 def write_table(table):
-    out = [HEADER, ".. list-table::", "   :header-rows: 1", ""]
+    # Keep the text above the table as it stands
+    header = HEADER
+    if TABLE.exists() and ".. list-table::" in TABLE.read_text():
+        header = TABLE.read_text().split(".. list-table::")[0]
+    out = [header + ".. list-table::", "   :header-rows: 1", ""]
     for index, column in enumerate(COLUMNS):
         out.append(("   * - " if index == 0 else "     - ") + column)
     for row in table:

@@ -2,10 +2,12 @@
 # Run each mutant against its test target on a copy of the tree
 
 import argparse
+import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -15,6 +17,9 @@ BUILD = ROOT / "build/mutants"
 CI_TARGETS = ROOT / "dv/mutants/ci_targets.txt"
 WAIVERS = ROOT / "dv/mutants/waivers.txt"
 RESULT = re.compile(r"(\d+) passed, (\d+) failed$", re.MULTILINE)
+EQUIV_RESULT = re.compile(r"^equivalence: (.*)$", re.MULTILINE)
+EQUIV_PREFIX = "equiv-"
+MAX_WAIVERS = 2
 COPIED = ["Makefile", "rtl", "dv", "sw", "doc", "tools", "lint", "syn"]
 
 
@@ -44,11 +49,19 @@ def copy_tree(folder):
 def run_target(tree, target, timeout):
     # Return (status, passed, failed, log); status None on a time-out
     log = tree / f"{target}.log"
+    command = ["make", "--no-print-directory", target]
+
+    # An equivalence target compares the copy's RTL with the product RTL
+    if target.startswith(EQUIV_PREFIX):
+        unit = target[len(EQUIV_PREFIX):]
+        command = [
+            "make", "--no-print-directory", "-f", "tools/flow.mk", "-f", f"dv/formal/{unit}/equiv.mk",
+            target, f"GOLDEN_RTL={ROOT / 'rtl'}",
+        ]
     try:
         with log.open("w") as handle:
             status = subprocess.run(
-                ["make", "--no-print-directory", target], cwd=tree, stdout=handle,
-                stderr=subprocess.STDOUT, timeout=timeout,
+                command, cwd=tree, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout,
             ).returncode
     except subprocess.TimeoutExpired:
         return None, 0, 0, log
@@ -73,7 +86,25 @@ def builds(tree, path):
     return result.returncode == 0
 
 
+def judge(target, status, failed, log):
+    # Return (word, reason) for a finished run of a mutant
+    if target.startswith(EQUIV_PREFIX):
+        found = EQUIV_RESULT.findall(log.read_text(errors="replace"))
+        verdict = found[-1] if found else f"no result (exit {status})"
+        if verdict == "equivalent" and status == 0:
+            return "equivalent", "proved equal to the product RTL"
+        if verdict.startswith("not equivalent"):
+            return "survived", "not equivalent, and no test is named that catches it"
+        return "error", verdict
+    if failed is None:
+        return "error", f"no result line (exit {status})"
+    if failed > 0 or status != 0:
+        return "killed", ""
+    return "survived", ""
+
+
 def mutate(row, timeout):
+    # Return (word, reason) for one mutant on its own copy of the tree
     tree = BUILD / row["Id"] / "tree"
     copy_tree(tree)
     target = tree / row["File"]
@@ -82,28 +113,54 @@ def mutate(row, timeout):
     if number > len(lines) or lines[number - 1].strip() != row["Old text"]:
         matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["Old text"]]
         if len(matches) != 1:
-            return "line gone"
+            return "error", "line gone, so the row leaves the table"
         number = matches[0]
     line = lines[number - 1]
     indent = line[: len(line) - len(line.lstrip())]
     lines[number - 1] = indent + row["New text"] + "\n"
     target.write_text("".join(lines))
     if not builds(tree, row["File"]):
-        return "build error"
+        return "error", "build error, so the row leaves the table"
     status, passed, failed, log = run_target(tree, row["Test"], timeout)
     if status is None:
-        return "time-out"
-    if failed is None:
-        return f"no result (exit {status})"
-    if failed > 0 or status != 0:
-        return "killed"
-    return "survived"
+        return "error", f"wall-clock time-out after {timeout} s"
+    return judge(row["Test"], status, failed, log)
+
+
+def baseline_from_log(target, folder):
+    # Result of the target in the logs of this run's make test, or None
+    log = Path(folder) / f"{target}.log" if folder else None
+    if log is None or not log.exists():
+        return None
+    text = log.read_text(errors="replace")
+    found = RESULT.findall(text)
+    exited = re.search(rf"^{re.escape(target)}: \d+ s, exit (\d+)$", text, re.MULTILINE)
+    print(f"baseline {target}: taken from {log}", flush=True)
+    return bool(found) and int(found[-1][1]) == 0 and bool(exited) and exited.group(1) == "0"
+
+
+def baseline_run(target, timeout):
+    tree = BUILD / "baseline" / target
+    copy_tree(tree)
+    status, _, failed, log = run_target(tree, target, timeout)
+    if status is None:
+        return False
+    if target.startswith(EQUIV_PREFIX):
+        return judge(target, status, failed, log)[0] == "equivalent"
+    return status == 0 and failed == 0
+
+
+def core_count():
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
 
 
 def main():
     parser = argparse.ArgumentParser(description="Run mutants on copies of the tree")
     parser.add_argument("--all", action="store_true", help="every row, not only the CI targets")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=core_count(), help="mutants run at once (cores by default)")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds for one run")
     parser.add_argument("--baseline-logs", help="folder of this run's test logs, read in place of baseline runs")
     parser.add_argument("ids", nargs="*", help="only these rows")
@@ -117,50 +174,56 @@ def main():
     ci_targets = listed(CI_TARGETS)
     waivers = listed(WAIVERS)
     chosen = [row for row in table if (args.all or row["Test"] in ci_targets) and (not args.ids or row["Id"] in args.ids)]
-    print(f"{len(chosen)} of {len(table)} mutants chosen")
+    print(f"{len(chosen)} of {len(table)} mutants chosen, {args.jobs} at once", flush=True)
+    started = time.monotonic()
+
+    # Refuse a waiver list over its limit
+    passed = failed = 0
+    if len(waivers) > MAX_WAIVERS:
+        print(f"waivers: {len(waivers)} listed, at most {MAX_WAIVERS} allowed")
+        failed += 1
 
     # Check that each target passes on the unmutated tree
     baseline = {}
+    pending = []
     for target in sorted({row["Test"] for row in chosen}):
-        log = Path(args.baseline_logs or "/nonexistent") / f"{target}.log"
-        if log.exists():
-            found = RESULT.findall(log.read_text(errors="replace"))
-            exited = re.search(rf"^{re.escape(target)}: \d+ s, exit (\d+)$", log.read_text(errors="replace"), re.MULTILINE)
-            baseline[target] = bool(found) and int(found[-1][1]) == 0 and bool(exited) and exited.group(1) == "0"
-            print(f"baseline {target}: taken from {log}")
-        else:
-            tree = BUILD / "baseline" / target
-            copy_tree(tree)
-            status, passed, failed, _ = run_target(tree, target, args.timeout)
-            baseline[target] = status == 0 and failed == 0
-        print(f"baseline {target}: {'passes' if baseline[target] else 'fails, its mutants are not run'}")
+        baseline[target] = baseline_from_log(target, args.baseline_logs)
+        if baseline[target] is None:
+            pending.append(target)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for target, good in zip(pending, pool.map(lambda target: baseline_run(target, args.timeout), pending)):
+            baseline[target] = good
+    for target in sorted(baseline):
+        print(f"baseline {target}: {'passes' if baseline[target] else 'fails, its mutants are not run'}", flush=True)
 
-    runnable = [row for row in chosen if baseline[row["Test"]]]
-
+    # Run the mutants, each on its own copy
     def one(row):
-        result = mutate(row, args.timeout)
-        print(f"{row['Id']} {row['File']}:{row['Line']} {row['Operator']} {row['Test']}: {result}", flush=True)
-        return row, result
+        if not baseline[row["Test"]]:
+            return row, "error", f"{row['Test']} fails on the unmutated tree", 0.0
+        print(f"running {row['Id']} on {row['Test']}", flush=True)
+        begin = time.monotonic()
+        word, reason = mutate(row, args.timeout)
+        seconds = time.monotonic() - begin
+        if word == "survived" and row["Id"] in waivers:
+            word, reason = "waived", waivers[row["Id"]]
+        print(f"finished {row['Id']} in {seconds:.0f} s", flush=True)
+        return row, word, reason, seconds
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(one, runnable))
+        results = list(pool.map(one, chosen))
 
-    passed = failed = 0
-    for row, result in results:
-        row["Result"] = result
-        if result == "killed":
-            passed += 1
-        elif result == "survived" and row["Id"] in waivers:
-            row["Result"] = "survived, waived"
-            print(f"{row['Id']}: survived, waived: {waivers[row['Id']]}")
+    # One line a mutant, its id first, then the tally
+    print("results:")
+    for row, word, reason, seconds in results:
+        row["Result"] = word if word != "error" else f"error: {reason}"
+        where = f"{row['Test']}, {row['File']}:{row['Line']} {row['Operator']}, {seconds:.0f} s"
+        print(f"{row['Id']} {word} ({where})" + (f": {reason}" if reason else ""))
+        if word in ("killed", "waived", "equivalent"):
             passed += 1
         else:
             failed += 1
-    for row in chosen:
-        if not baseline[row["Test"]]:
-            row["Result"] = "not run, test fails"
-            failed += 1
     write_table(table)
+    print(f"mutants: {time.monotonic() - started:.0f} s wall clock")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
