@@ -30,7 +30,8 @@ ACCURACY_DEPTH = 1280
 
 # The example line on three probe kinds, linear and convex beams one pitch apart,
 # and linear_tie: pitch 0.308 mm at 40 MS/s and F 1.5 make 4F.l a multiple of
-# 48 samples, so window indices fall on exact quotients of lambda / 4n
+# 48 samples, so window indices fall on exact quotients of lambda / 4n.
+# Fixed: the example line with a 12 mm fixed aperture in place of the F-number
 GEOMETRY_CASES = {
     "phased": dict(EXAMPLE_LINE, depth=ACCURACY_DEPTH),
     "linear": dict(EXAMPLE_LINE, geom="linear", pitch_mm=0.3, steer_deg=(0.0,) * 4,
@@ -39,6 +40,7 @@ GEOMETRY_CASES = {
                    steer_deg=(0.0,) * 4, depth=ACCURACY_DEPTH),
     "linear_tie": dict(EXAMPLE_LINE, geom="linear", pitch_mm=0.308, k=10, fnum=1.5,
                        steer_deg=(0.0,) * 4, depth=ACCURACY_DEPTH),
+    "fixed": dict(EXAMPLE_LINE, aperture_mm=12.0, depth=ACCURACY_DEPTH),
 }
 
 

@@ -69,3 +69,9 @@ async def accuracy_convex(dut):
 async def accuracy_linear_tie(dut):
     """Pitch 0.308 mm at 40 MS/s with F 1.5: exact window index quotients."""
     await accuracy_case(dut, "linear_tie")
+
+
+@cocotb.test()
+async def accuracy_fixed(dut):
+    """The example line with a 12 mm fixed aperture in place of the F-number."""
+    await accuracy_case(dut, "fixed")
