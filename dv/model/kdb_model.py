@@ -40,6 +40,9 @@ SliceModel(channels=64, beams=4, position=0, terminal=True)
                          the output index ``n`` and line ``line_id``
         ``read_log``     list of those dicts when ``record_reads`` is True
         ``lines``        every committed line (``Line``) in commit order
+        ``saturated_at`` names of the narrowings that saturated (``interp``,
+                         ``main``, ``cascade``, ``coherence``, ``gain``,
+                         ``weight``, ``mixer``, ``cic``, ``fir``)
         ``flags``, ``counters`` and every register through ``apb_read``
 
     Setup time cannot be predicted at the period level. A line is dropped
@@ -399,11 +402,16 @@ class SliceModel:
         self.coh_delay = deque()
         self.fifo_level = 0
         self.owed = deque()
+        self.saturated_at = set()
 
     # Flags and counters
 
     def _flag(self, name):
         self.flags |= 1 << FLAG_BIT[name]
+
+    def _saturate(self, point):
+        self.saturated_at.add(point)
+        self._flag("saturate")
 
     def _count(self, name):
         self.counters[name] = (self.counters[name] + 1) & 0xFFFFFFFF
@@ -693,7 +701,7 @@ class SliceModel:
         for mine, theirs in zip(own.sums, upstream.sums):
             total, saturated = ka.sat(mine + theirs, 32)
             if saturated:
-                self._flag("saturate")
+                self._saturate("cascade")
             sums.append(total)
         return CascadeWord(now, own.tag, own.first, own.mark or upstream.mark, sums), True
 
@@ -740,8 +748,10 @@ class SliceModel:
         weight = self.win[desc["win_bank"]][window]
         product = ka.np_rnd(interp * weight, 7)
         main, _ = ka.np_sat(product, 24)
-        if np.any(active & ((interp != rounded) | (main != product))):
-            self._flag("saturate")
+        if np.any(active & (interp != rounded)):
+            self._saturate("interp")
+        if np.any(active & (main != product)):
+            self._saturate("main")
 
         main = np.where(active, main, 0)
         interp = np.where(active, interp, 0)
@@ -847,8 +857,10 @@ class SliceModel:
             sums = line.outputs.get(k) if 0 <= k < line.depth else None
             if sums is None:
                 continue
-            a_value = sums[3 * beam + 1]
-            b_value = sums[3 * beam + 2]
+            a_value, a_saturated = ka.sat(sums[3 * beam + 1], 24)
+            b_value, b_saturated = ka.sat(sums[3 * beam + 2], 24)
+            if a_saturated or b_saturated:
+                self._saturate("coherence")
             sum_ab += a_value * b_value
             sum_aa += a_value * a_value
             sum_bb += b_value * b_value
@@ -864,22 +876,22 @@ class SliceModel:
         for beam in range(line.beams):
             main = line.outputs[n][3 * beam]
             weighted, saturated = ka.sat(ka.rnd(main * self._weight(line, n, beam), 15), 32)
-            flagged = saturated
+            points = {"weight"} if saturated else set()
             state = line.baseband[beam]
             gained, saturated = ka.sat(ka.rnd(weighted, desc["gain_shift"]), 18)
-            flagged |= saturated
+            points |= {"gain"} if saturated else set()
             index = ka.nco_index(desc["beam"][beam]["nco_phase"], desc["nco_inc"], n)
             in_phase, saturated = ka.sat(ka.rnd(gained * ka.nco_cos(index), 15), 18)
-            flagged |= saturated
+            points |= {"mixer"} if saturated else set()
             quadrature, saturated = ka.sat(ka.rnd(-gained * ka.nco_sin(index), 15), 18)
-            flagged |= saturated
+            points |= {"mixer"} if saturated else set()
             state.integrate(in_phase, quadrature)
             if instant:
                 out_i, out_q, saturated = state.decimate(desc["cic_shift"], self.fir[desc["fir_bank"]])
-                flagged |= saturated
+                points |= saturated
                 results.append((out_i, out_q))
-            if flagged:
-                self._flag("saturate")
+            for point in points:
+                self._saturate(point)
         if not instant:
             return
         first = line.baseband[0].instants == 1
@@ -909,7 +921,7 @@ class BasebandState:
     def decimate(self, cic_shift, coefficients):
         self.instants += 1
         outputs = []
-        flagged = False
+        points = set()
         for path in range(2):
             value = self.integrators[path][2]
             previous = self.combs[path]
@@ -918,14 +930,14 @@ class BasebandState:
             comb3 = comb2 - previous[2]
             self.combs[path] = [value, comb1, comb2]
             decimated, saturated = ka.sat(ka.rnd(comb3, cic_shift), 18)
-            flagged |= saturated
+            points |= {"cic"} if saturated else set()
             history = self.history[path]
             history.appendleft(decimated)
             total = sum(int(h) * z for h, z in zip(coefficients, history))
             out, saturated = ka.sat(ka.rnd(total, 16), 16)
-            flagged |= saturated
+            points |= {"fir"} if saturated else set()
             outputs.append(out)
-        return outputs[0], outputs[1], flagged
+        return outputs[0], outputs[1], points
 
 
 class ChainModel:

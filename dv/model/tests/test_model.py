@@ -489,6 +489,31 @@ def test_cascade_needs_own_output():
     assert all(w.sums == [a + 7 for a in o.sums] for w, o in zip(words[:44], own[:44]))
 
 
+
+def test_large_upstream_saturates_cascade_and_coherence():
+    def terminal_line(upstream_sums, coh_en):
+        model = km.SliceModel(position=1, terminal=True)
+        kh.Beamformer(model.apb_write, position=1).line(
+            elements=128, depth=256, steer_deg=(0.0,), holdoff=256, line_id=9, dax=(8, 0.0),
+            coh_en=coh_en, decim=4)
+        for period in range(256 + 256 + 20):
+            upstream = (km.CascadeWord(period, 9, period == 256, False, list(upstream_sums))
+                        if 256 <= period < 512 else None)
+            model.period(np.full(64, 3000), int(period == 0), upstream)
+        model.flush()
+        return model
+
+    # Main sum near the top of 32 bits: the cascade add saturates, and the gain after it
+    big_main = terminal_line([(1 << 31) - 16, 0, 0] + [0] * 9, coh_en=False)
+    assert "cascade" in big_main.saturated_at
+    assert max(word.sums[0] for word in big_main.cascade_out) == (1 << 31) - 1
+
+    # A sum above 24 bits: only the coherence narrowing saturates
+    big_a = terminal_line([0, 1 << 24, -(1 << 24)] + [0] * 9, coh_en=True)
+    assert big_a.saturated_at == {"coherence"}
+    assert not big_a.flags >> km.FLAG_BIT["cascade"] & 1
+
+
 # Line timeline
 
 
@@ -722,8 +747,8 @@ def baseband_reference(model, line):
     outputs = {}
     for beam in range(desc["beams"]):
         mains = [w.sums[3 * beam] for w in words]
-        a_values = [w.sums[3 * beam + 1] for w in words]
-        b_values = [w.sums[3 * beam + 2] for w in words]
+        a_values = [reference.sat(w.sums[3 * beam + 1], 24) for w in words]
+        b_values = [reference.sat(w.sums[3 * beam + 2], 24) for w in words]
         in_phase = []
         quad = []
         for n in range(depth):
