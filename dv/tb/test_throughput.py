@@ -4,8 +4,8 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles
 
-from kdb_env import (check_against_model, cycle_now, flag_mask, flag_names, make_env, push_line,
-                     random_samples, read_status)
+from kdb_env import (REGS, check_against_model, cycle_now, flag_mask, flag_names, make_env,
+                     push_line, random_samples, read_status)
 
 K = 8
 DEPTH = 4096
@@ -13,40 +13,51 @@ LINES = 4
 DECIM = 2
 TREADY_LOW = 0.3
 PUSH_LEAD = 700
+PUSH_LEAD_MAX = 750
 HOLDOFF = 512
 TAIL = 160
+LEAD_PERIODS = 100
 
 
 @cocotb.test()
 async def throughput(dut):
     env = await make_env(dut, k=K, name="throughput", tready_low=TREADY_LOW,
-                         watchdog_cycles=(LINES * DEPTH + HOLDOFF + 2 * TAIL) * K + 40000)
+                         watchdog_cycles=(LEAD_PERIODS + LINES * DEPTH + HOLDOFF + 2 * TAIL) * K + 40000)
     rng = np.random.default_rng(env.seed + 20)
     beams = env.beams
     args = dict(geom="phased", steer_deg=tuple(np.linspace(-30, 30, beams)), dax=None,
                 decim=DECIM, holdoff=HOLDOFF)
-    periods = LINES * DEPTH + HOLDOFF + TAIL
+    periods = LEAD_PERIODS + LINES * DEPTH + HOLDOFF + TAIL
     samples = random_samples(rng, periods, env.channels)
-    triggers = {line * DEPTH: 0 for line in range(LINES)}
+    triggers = {LEAD_PERIODS + line * DEPTH: 0 for line in range(LINES)}
 
-    # Stage the first descriptor, then stream every period from one task
-    await push_line(env, depth=DEPTH, line_id=0, **args)
+    # Stage the first line's tables and fields, then stream every period from one task
+    await push_line(env, depth=DEPTH, line_id=0, push=False, **args)
     start = cycle_now()
     runner = cocotb.start_soon(env.run_periods(samples, triggers=triggers))
-    push_done = [None] * LINES
-    push_done[0] = cycle_now() - start
-    for line in range(1, LINES):
-        trigger_cycle = (line * DEPTH + 1) * K
-        # Finish each push at least PUSH_LEAD cycles before its trigger
-        wait_until = trigger_cycle - PUSH_LEAD - 400
-        await ClockCycles(env.clock, max(1, wait_until - (cycle_now() - start)))
-        await push_line(env, depth=DEPTH, line_id=line, **args)
-        push_done[line] = cycle_now() - start
-        env.log.info("line %d pushed %d cycles before its trigger", line,
-                     trigger_cycle - push_done[line])
-        env.results.check(trigger_cycle - push_done[line] >= PUSH_LEAD,
-                          f"line {line} descriptor committed {PUSH_LEAD} cycles ahead")
+    push_cycles = [None] * LINES
+    for line in range(LINES):
+        trigger_cycle = start + (LEAD_PERIODS + line * DEPTH + 1) * K
+
+        # Stage the fields early, then push so that the write completes mid-window
+        if line:
+            await ClockCycles(env.clock, max(1, trigger_cycle - PUSH_LEAD_MAX - 600 - cycle_now()))
+            await push_line(env, depth=DEPTH, line_id=line, push=False, **args)
+        target = trigger_cycle - (PUSH_LEAD + PUSH_LEAD_MAX) // 2
+        await ClockCycles(env.clock, max(1, target - 2 - cycle_now()))
+        _data, error, push_cycles[line], waits = await env.apb.access(REGS["DESC_PUSH"], 1)
+        env.wait_states.append(waits)
+        env.model_port.log(push_cycles[line], 1, "write", REGS["DESC_PUSH"], 1, 0xF, error, None)
+        env.results.check(not error, f"line {line} descriptor pushed")
     await runner
+
+    # Lead of each push over the trigger that commits it
+    for line in range(LINES):
+        lead = env.trigger_cycles[line] - push_cycles[line]
+        env.log.info("THROUGHPUT line %d descriptor pushed %d cycles before its trigger", line, lead)
+        env.results.check(PUSH_LEAD <= lead <= PUSH_LEAD_MAX,
+                          f"line {line} descriptor committed {lead} cycles ahead "
+                          f"({PUSH_LEAD} to {PUSH_LEAD_MAX})")
     env.set_backpressure(0.0)
     await env.drain()
     status = await read_status(env)
