@@ -11,6 +11,7 @@ import kdb_scatter
 from kdb_accuracy import (EXAMPLE_LINE, GEOMETRY_CASES, TARGET_DB, line_error, line_lambdas,
                           model_line, reference_line)
 from kdb_geom import GeometricModel
+from kdb_model import SliceModel
 
 passed = 0
 failed = 0
@@ -85,6 +86,16 @@ for name, args in cases.items():
               and np.any((quotient < 0) & (quotient > -64)),
               f"linear_tie: every element on an exact window index at n = 1024 "
               f"(lambda from {lam.min()} to {lam.max()})")
+    if name == "fixed":
+        # The fixed aperture leaves the edge elements out and keeps the centre in
+        model = SliceModel()
+        for addr, value in setup.writes[0]:
+            model.apb_write(addr, value)
+        model.period(np.zeros(64, dtype=np.int64), triggers_before=1)
+        consts = model.lines[0].contexts.consts
+        inside = int(consts["fixed_active"][:, :4].sum())
+        check(model.lines[0].desc["ap_fixed"] == 1 and 0 < inside < 256,
+              f"fixed: fixed-aperture mode with {inside} of 256 contexts inside")
     error = line_error(reference_line(setup, echo_data), beats, setup)
     print(f"{name}: {time.time() - start:.1f} s", flush=True)
     check(error <= TARGET_DB, f"{name}: model at least 60 dB below signal ({error:.1f} dB)")
