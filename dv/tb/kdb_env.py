@@ -258,6 +258,7 @@ class ModelPort:
         self.events = []
         self.sequence = 0
         self.apb_mismatches = []
+        self.upstream = {}
 
     def order(self, event):
         """Sort key: cycle, then triggers before APB, except a push on a full queue.
@@ -300,7 +301,10 @@ class ModelPort:
             model = self.model
             if kind == "period":
                 samples, triggers = args
-                model.period(samples, triggers_before=triggers)
+                if cycle in self.upstream:
+                    model.period(samples, triggers_before=triggers, upstream=self.upstream.pop(cycle))
+                else:
+                    model.period(samples, triggers_before=triggers)
             elif kind == "trigger_only":
                 if hasattr(model, "trigger"):
                     model.trigger()
