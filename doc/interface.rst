@@ -40,6 +40,15 @@ reset slice descriptors again. Because lines are matched by the line number
 that the host writes into each descriptor, the next line that every slice
 commits with the same number is summed in full again.
 
+The lines that the reset slice held are lost in that slice only. The other
+slices run them to their end, so each of them reaches the terminal output
+with all its beats and the mark, and without the reset slice's sums from the
+first period that the slice had not sent when its reset was asserted. A
+reset of the terminal slice empties its output FIFO instead, so the line it
+was delivering gets no further beat and no ``tlast``. Before the line that is
+to be summed in full, the host must rewrite the reset slice's tables and
+``HOLDOFF`` as well as its descriptors.
+
 Ports
 -----
 
