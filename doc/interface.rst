@@ -255,7 +255,8 @@ Errors
      - none
 
 Every flag is sticky and cleared by writing 1 to its bit in ``FLAGS``.
-``irq`` is high while any flag whose ``IRQ_MASK`` bit is 1 is set.
+``irq`` is high while any flag whose ``IRQ_MASK`` bit is 1 is set. The flags,
+counters and line table changes of one trigger take effect in one cycle.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -285,6 +286,10 @@ Requests that meet
        in that cycle. A push in the same cycle as a table write that it would
        hold does not fail for that reason, and the write succeeds. The push
        then holds the table.
+   * - Table write in the cycle in which a trigger removes the table's last
+       holder (a line that acquired nothing)
+     - The write is judged on the holders before the trigger, so it fails.
+       A write one cycle later completes.
    * - Flag set and write-one-to-clear in one cycle
      - The flag stays set.
    * - Counter increment in the cycle of a read
