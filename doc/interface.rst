@@ -312,6 +312,8 @@ The register file is an APB4 completer on ``clk`` with a 12-bit byte address.
 Every access takes exactly one wait state: ``pready`` is low in the first
 cycle of the access phase and high in the second, together with ``prdata``
 and ``pslverr``. A write takes effect in the cycle ``pready`` is high. A
+read returns the value that the register held in the first cycle of the
+access phase. A
 write with ``pstrb`` other than 4'b1111 fails. ``pprot`` is ignored. An
 access to an unmapped address fails, and an address whose bits 1:0 are not
 zero is unmapped. A write to ``HOLDOFF`` outside 256 to 1,014 fails. A write to a read-only
