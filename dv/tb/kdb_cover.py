@@ -5,7 +5,9 @@ from cocotb_coverage.coverage import CoverPoint, coverage_db
 from kdb_env import FLAG_BITS
 
 GEOMETRIES = ["phased", "linear", "convex"]
-FLAGS_REACHABLE = ["trig_empty", "trig_full", "abort", "spacing", "fifo_full", "line_drop"]
+FLAGS_REACHABLE = ["trig_empty", "trig_full", "abort", "spacing", "clamp", "saturate", "fifo_full",
+                   "line_drop"]
+MEETINGS = ["flag set and clear", "counter and read", "table write and release"]
 
 
 @CoverPoint("top.line.beams", xf=lambda args: args["beams"], bins=["one", "all built"])
@@ -26,6 +28,12 @@ def sample_flag(name):
 @CoverPoint("top.stream.tready", xf=lambda mode: mode, bins=["high", "random", "held low"])
 def sample_tready(mode):
     """Sample the backpressure used for a stream."""
+
+
+@CoverPoint("top.meeting", xf=lambda kind, offset: (kind, offset),
+            bins=[(kind, offset) for kind in MEETINGS for offset in (-1, 0, 1)])
+def sample_meeting(kind, offset):
+    """Sample an access placed offset cycles from the cycle in which a trigger takes effect."""
 
 
 def line_args_seen(line_args, beams, built):

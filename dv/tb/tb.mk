@@ -22,7 +22,7 @@ ENV_PYTHONPATH := $(CURDIR)/dv/tb:$(CURDIR)/dv/model:$(CURDIR)/dv/scatter:$(CURD
 ENV_SEED ?= 1
 ENV_TOP ?= kdb_slice_layout
 ENV_TOP_RTL ?= $(ENV_LAYOUT_RTL)
-ENV_TOP_MODULES ?= test_smoke,test_errors,test_reset,test_corners,test_back_to_back,test_limits,test_cover
+ENV_TOP_MODULES ?= test_smoke,test_errors,test_reset,test_corners,test_back_to_back,test_limits,test_meetings,test_cover
 
 # cocotb environment of one run: $(1) build folder, $(2) test modules, $(3) top
 env_cocotb = cd $(1) && \
