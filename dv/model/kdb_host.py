@@ -160,10 +160,14 @@ class Beamformer:
         self.next_line_id = 0
         self.forget(reset=True)
 
-    def forget(self, reset=False):
-        """Drop the copy of written tables (reset=True: assume reset values)."""
-        self.shadow = {}
-        for position in self.writers:
+    def forget(self, reset=False, positions=None):
+        """Drop the copy of written tables (reset=True: assume reset values).
+
+        positions limits this to the slices at those chain positions.
+        """
+        if positions is None:
+            self.shadow = {}
+        for position in self.writers if positions is None else positions:
             if reset:
                 self.shadow[position] = {
                     "ELEM": [[0, 0, 0, 0] for _ in range(self.channels)],

@@ -97,6 +97,7 @@ ChainModel(n=4, channels=64, beams=4)
     ``apb_write(position, addr, data)``, ``apb_read(position, addr)`` and
     ``writer(position)`` (a ``write(addr, value)`` callback for the host).
     ``spacing_error()``, ``trigger()`` and ``flush()`` act on every slice.
+    ``reset_slice(position)`` resets one slice between two periods.
 """
 
 from collections import deque, namedtuple
@@ -964,6 +965,9 @@ class ChainModel:
         def write(addr, value):
             return self.slices[position].apb_write(addr, value)
         return write
+
+    def reset_slice(self, position):
+        self.slices[position].reset()
 
     def trigger(self):
         for part in self.slices:

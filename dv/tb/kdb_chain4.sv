@@ -8,6 +8,7 @@ module kdb_chain4
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
+    input  logic [             SLICES-1:0]               slice_rst_n,
     input  logic                                         sample_en,
     input  logic [SLICES*CFG.channels-1:0][SAMPLE_W-1:0] sample_data,
     input  logic                                         trigger,
@@ -58,12 +59,16 @@ module kdb_chain4
   assign link_first[0] = 1'b0;
   assign link_mark[0]  = 1'b0;
 
+  // Reset of the chain, and of one slice alone
+  logic [SLICES-1:0] slice_reset_n;
+  assign slice_reset_n = {SLICES{rst_n}} & slice_rst_n;
+
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     kdb_slice #(
         .CFG(CFG)
     ) u_slice (
         .clk              (clk),
-        .rst_n            (rst_n),
+        .rst_n            (slice_reset_n[slice]),
         .position         (2'(slice)),
         .terminal         (slice == TERMINAL),
         .sample_en        (sample_en),

@@ -334,6 +334,8 @@ class ModelPort:
                         f"pslverr {int(not expected_ok)}, seen 0x{seen_data:08x} pslverr {seen_error}")
             elif kind == "reset":
                 self.model = self.factory()
+            elif kind == "reset_slice":
+                model.reset_slice(args[0])
         self.events = []
 
 
@@ -382,6 +384,8 @@ class KdbEnv:
             dut.cascade_in_tag.value = 0
             dut.cascade_in_first.value = 0
             dut.cascade_in_mark.value = 0
+        if self.chain:
+            dut.slice_rst_n.value = (1 << len(dut.slice_rst_n)) - 1
         dut.m_axis_tready.value = 1
         self.apb = ApbDriver(dut, self.clock)
         self.watchdog = Watchdog(self.clock, watchdog_cycles, self.name)
