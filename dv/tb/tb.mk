@@ -85,3 +85,13 @@ coverage-top:
 	  $(VERILATOR_COVERAGE) --annotate $(ENV_BUILD)/cov/annotated --annotate-min 1 \
 	  $(ENV_BUILD)/cov/coverage.dat | tail -n 3 ; \
 	  python3 $(ENV_DIR)/check_results.py $(ENV_BUILD)/cov coverage.dat
+
+# Reset of one slice alone, on a chain of four layout slices
+ENV_CHAIN_LAYOUT_RTL := $(ENV_LAYOUT_RTL) $(CURDIR)/$(ENV_DIR)/kdb_chain4.sv \
+  $(CURDIR)/$(ENV_DIR)/kdb_chain4_layout.sv
+UNIT_TESTS += test-chain-reset
+
+.PHONY: test-chain-reset
+test-chain-reset:
+	@export COCOTB_TEST_FILTER=chain_reset_one_slice; \
+	  $(call env_run,chain_reset,test_chain,kdb_chain4_layout,$(ENV_CHAIN_LAYOUT_RTL))
