@@ -69,11 +69,11 @@ async def trigger_effect_latency(env, trace):
     start = cycle_now() + 4
     await trigger_in(env, start)
     await ClockCycles(env.clock, 6)
-    _rdata, _error, done = await access_in(env, cycle_now() + 3, REGS["FLAGS"], 0x3FF)
+    _rdata, error, done = await access_in(env, cycle_now() + 3, REGS["FLAGS"], 0x3FF)
     await ClockCycles(env.clock, 6)
     width = trace.high_count(start, cycle_now() + 1)
     rise = trace.first_high(start, cycle_now() + 1)
-    env.model_port.log(done, 1, "write", REGS["FLAGS"], 0x3FF, 0xF, 0, None)
+    env.model_port.log(done, 1, "write", REGS["FLAGS"], 0x3FF, 0xF, error, None)
     if rise is None or width == 0:
         return None, None
     env.log.info("trig_empty set %d cycles after the trigger, irq seen %d cycles after the set",
