@@ -255,8 +255,11 @@ Errors
      - none
 
 Every flag is sticky and cleared by writing 1 to its bit in ``FLAGS``.
-``irq`` is high while any flag whose ``IRQ_MASK`` bit is 1 is set. The flags,
-counters and line table changes of one trigger take effect in one cycle.
+``irq`` is a register output. It is high in the cycle after any flag whose
+``IRQ_MASK`` bit is 1 is set, and low in the cycle after no such flag is
+set. The flags, counters and line table changes of one trigger take effect
+in one cycle. The event counters (``LINES_DONE`` to ``LINES_DROPPED``) stop
+at 2^32 − 1 and do not wrap.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

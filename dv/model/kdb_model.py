@@ -415,7 +415,7 @@ class SliceModel:
         self._flag("saturate")
 
     def _count(self, name):
-        self.counters[name] = (self.counters[name] + 1) & 0xFFFFFFFF
+        self.counters[name] = min(self.counters[name] + 1, 0xFFFFFFFF)
 
     @property
     def irq(self):
