@@ -73,7 +73,7 @@ Lane slots
   (slot 0 to 7), slot 0 thirteen cycles after ``start``, whether or not the
   period has an output. ``req_o[e].valid`` is set in slot s when the period
   has an output and the line is not dropped. ``kdb_sample_buf`` (3 cycles)
-  and ``kdb_interp_apod`` (6 cycles, the saturate event one cycle later)
+  and ``kdb_interp_apod`` (10 cycles, the saturate event one cycle later)
   pass the slot sideband on aligned with their lane outputs. The slots must
   start at most 64 cycles after ``period_o.start``, or the bottom of the
   read window could be overwritten. The configured beam count must be 1, 2

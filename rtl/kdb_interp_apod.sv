@@ -23,21 +23,22 @@ module kdb_interp_apod
   import kdb_lagrange_rom::LAGRANGE_COEF;
 
   localparam int WIN_BANKS = 2;
-  localparam int PROD_W = COEF_W + SAMPLE_W;
   localparam int DIGIT_W = 4;
   localparam int SAMPLE_DIGITS = (SAMPLE_W + DIGIT_W - 1) / DIGIT_W;
   localparam int SAMPLE_TOP_W = SAMPLE_W - DIGIT_W * (SAMPLE_DIGITS - 1);
   localparam int PART_W = COEF_W + DIGIT_W + 1;
-  localparam int PAIR_W = PROD_W + 1;
-  localparam int ACC_W = PROD_W + 2;
+  localparam int COLUMN_W = PART_W + 2;
+  localparam int HALF_W = COLUMN_W + DIGIT_W + 1;
+  localparam int ACC_W = COEF_W + SAMPLE_W + 2;
   localparam int INTERP_FRAC = 13;
   localparam int ROUNDED_W = ACC_W - INTERP_FRAC;
-  localparam int WEIGHTED_W = INTERP_W + WIN_W + 1;
   localparam int WEIGHT_DIGITS = WIN_W / DIGIT_W;
   localparam int WEIGHT_PART_W = INTERP_W + DIGIT_W + 1;
+  localparam int WEIGHT_HALF_W = WEIGHT_PART_W + DIGIT_W + 1;
+  localparam int WEIGHTED_W = INTERP_W + WIN_W + 1;
   localparam int APOD_FRAC = 7;
   localparam int MAIN_ROUNDED_W = WEIGHTED_W - APOD_FRAC;
-  localparam int PIPE = 6;
+  localparam int PIPE = 10;
   localparam int COEF_ENTRIES = PHASES * TAPS;
   localparam int WIN_TABLE_ENTRIES = WIN_BANKS * WIN_ENTRIES;
 
@@ -45,6 +46,14 @@ module kdb_interp_apod
   localparam logic signed [ROUNDED_W-1:0] INTERP_MIN = -ROUNDED_W'(1 << (INTERP_W - 1));
   localparam logic signed [MAIN_ROUNDED_W-1:0] MAIN_MAX = MAIN_ROUNDED_W'((1 << (TERM_W - 1)) - 1);
   localparam logic signed [MAIN_ROUNDED_W-1:0] MAIN_MIN = -MAIN_ROUNDED_W'(1 << (TERM_W - 1));
+  localparam logic signed [PART_W-1:0] INTERP_HALF = PART_W'(1 << (INTERP_FRAC - 1));
+  localparam logic signed [WEIGHT_PART_W-1:0] APOD_HALF = WEIGHT_PART_W'(1 << (APOD_FRAC - 1));
+
+  typedef struct packed {
+    logic valid;
+    logic active;
+    logic dax_b;
+  } lane_side_t;
 
   // Tables
   logic signed [COEF_W-1:0] coef     [   PHASES][       TAPS];
@@ -123,32 +132,43 @@ module kdb_interp_apod
   logic [LANES-1:0] saturated;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    // Coefficient lookup
-    logic                        valid_s1;
-    logic                        active_s1;
-    logic                        dax_b_s1;
+    lane_side_t side[1:PIPE-1];
+
+    // Carry the lane sideband beside the data
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int stage = 1; stage < PIPE; stage++) begin
+          side[stage] <= '0;
+        end
+      end else begin
+        side[1] <= '{
+            valid: req_i[lane].valid,
+            active: req_i[lane].valid && req_i[lane].active,
+            dax_b: req_i[lane].dax_b
+        };
+        for (int stage = 2; stage < PIPE; stage++) begin
+          side[stage] <= side[stage-1];
+        end
+      end
+    end
+
+    // Look up the coefficients
+    logic signed [ SAMPLE_W-1:0] sample_s1[TAPS];
+    logic signed [   COEF_W-1:0] coef_s1  [TAPS];
     logic                        bank_s1;
     logic        [WIN_IDX_W-1:0] index_s1;
-    logic signed [ SAMPLE_W-1:0] sample_s1 [TAPS];
-    logic signed [   COEF_W-1:0] coef_s1   [TAPS];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        valid_s1  <= 1'b0;
-        active_s1 <= 1'b0;
-        dax_b_s1  <= 1'b0;
-        bank_s1   <= 1'b0;
-        index_s1  <= '0;
+        bank_s1  <= 1'b0;
+        index_s1 <= '0;
         for (int tap = 0; tap < TAPS; tap++) begin
           sample_s1[tap] <= '0;
           coef_s1[tap]   <= '0;
         end
       end else begin
-        valid_s1  <= req_i[lane].valid;
-        active_s1 <= req_i[lane].valid && req_i[lane].active;
-        dax_b_s1  <= req_i[lane].dax_b;
-        bank_s1   <= win_bank;
-        index_s1  <= req_i[lane].win_idx;
+        bank_s1  <= win_bank;
+        index_s1 <= req_i[lane].win_idx;
         for (int tap = 0; tap < TAPS; tap++) begin
           sample_s1[tap] <= req_i[lane].taps[tap];
           coef_s1[tap]   <= coef[req_i[lane].phase][tap];
@@ -156,188 +176,206 @@ module kdb_interp_apod
       end
     end
 
-    // Tap products, one part per digit of the sample
-    logic                        valid_s2;
-    logic                        active_s2;
-    logic                        dax_b_s2;
+    // Multiply each tap by the digits of its sample, with the rounding half
+    // of the filter in the lowest digit of the last tap
+    logic signed [   PART_W-1:0] part_s2  [SAMPLE_DIGITS][TAPS];
     logic                        bank_s2;
     logic        [WIN_IDX_W-1:0] index_s2;
-    logic signed [   PART_W-1:0] part_s2   [TAPS][SAMPLE_DIGITS];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        valid_s2  <= 1'b0;
-        active_s2 <= 1'b0;
-        dax_b_s2  <= 1'b0;
-        bank_s2   <= 1'b0;
-        index_s2  <= '0;
-        for (int tap = 0; tap < TAPS; tap++) begin
-          for (int digit = 0; digit < SAMPLE_DIGITS; digit++) begin
-            part_s2[tap][digit] <= '0;
+        bank_s2  <= 1'b0;
+        index_s2 <= '0;
+        for (int digit = 0; digit < SAMPLE_DIGITS; digit++) begin
+          for (int tap = 0; tap < TAPS; tap++) begin
+            part_s2[digit][tap] <= '0;
           end
         end
       end else begin
-        valid_s2  <= valid_s1;
-        active_s2 <= active_s1;
-        dax_b_s2  <= dax_b_s1;
-        bank_s2   <= bank_s1;
-        index_s2  <= index_s1;
+        bank_s2  <= bank_s1;
+        index_s2 <= index_s1;
         for (int tap = 0; tap < TAPS; tap++) begin
           for (int digit = 0; digit < SAMPLE_DIGITS - 1; digit++) begin
-            part_s2[tap][digit] <= coef_s1[tap] *
-                $signed({1'b0, sample_s1[tap][DIGIT_W*digit+:DIGIT_W]});
+            part_s2[digit][tap] <= coef_s1[tap] *
+                $signed({1'b0, sample_s1[tap][DIGIT_W*digit+:DIGIT_W]})
+                + ((digit == 0 && tap == TAPS - 1) ? INTERP_HALF : PART_W'(0));
           end
-          part_s2[tap][SAMPLE_DIGITS-1] <= coef_s1[tap] * $signed(
-              sample_s1[tap][SAMPLE_W-1-:SAMPLE_TOP_W]
-          );
+          part_s2[SAMPLE_DIGITS-1][tap] <= coef_s1[tap] *
+              $signed(sample_s1[tap][SAMPLE_W-1-:SAMPLE_TOP_W]);
         end
       end
     end
 
-    // Pair sums, with the rounding half in the second pair
-    logic signed [PAIR_W-1:0] product[TAPS];
-
-    always_comb begin
-      for (int tap = 0; tap < TAPS; tap++) begin
-        product[tap] = '0;
-        for (int digit = 0; digit < SAMPLE_DIGITS; digit++) begin
-          product[tap] += PAIR_W'(part_s2[tap][digit]) <<< (DIGIT_W * digit);
-        end
-      end
-    end
-
-    logic                        valid_s3;
-    logic                        active_s3;
-    logic                        dax_b_s3;
+    // Add the four taps of each digit
+    logic signed [ COLUMN_W-1:0] column_s3[SAMPLE_DIGITS];
     logic                        bank_s3;
     logic        [WIN_IDX_W-1:0] index_s3;
-    logic signed [   PAIR_W-1:0] low_pair_s3;
-    logic signed [   PAIR_W-1:0] high_pair_s3;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        valid_s3     <= 1'b0;
-        active_s3    <= 1'b0;
-        dax_b_s3     <= 1'b0;
-        bank_s3      <= 1'b0;
-        index_s3     <= '0;
-        low_pair_s3  <= '0;
-        high_pair_s3 <= '0;
+        bank_s3  <= 1'b0;
+        index_s3 <= '0;
+        for (int digit = 0; digit < SAMPLE_DIGITS; digit++) begin
+          column_s3[digit] <= '0;
+        end
       end else begin
-        valid_s3 <= valid_s2;
-        active_s3 <= active_s2;
-        dax_b_s3 <= dax_b_s2;
-        bank_s3 <= bank_s2;
+        bank_s3  <= bank_s2;
         index_s3 <= index_s2;
-        low_pair_s3 <= product[0] + product[1];
-        high_pair_s3 <= product[2] + product[3] + PAIR_W'(1 << (INTERP_FRAC - 1));
+        for (int digit = 0; digit < SAMPLE_DIGITS; digit++) begin
+          column_s3[digit] <= COLUMN_W'(part_s2[digit][0]) + COLUMN_W'(part_s2[digit][1])
+              + COLUMN_W'(part_s2[digit][2]) + COLUMN_W'(part_s2[digit][3]);
+        end
       end
     end
 
-    // Filter output and window lookup
-    logic signed [    ACC_W-1:0] sum;
+    // Join the digits in pairs
+    logic signed [   HALF_W-1:0] half_s4  [2];
+    logic                        bank_s4;
+    logic        [WIN_IDX_W-1:0] index_s4;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_s4  <= 1'b0;
+        index_s4 <= '0;
+        half_s4  <= '{default: '0};
+      end else begin
+        bank_s4  <= bank_s3;
+        index_s4 <= index_s3;
+        for (int half = 0; half < 2; half++) begin
+          half_s4[half] <= HALF_W'(column_s3[2*half])
+              + (HALF_W'(column_s3[2*half+1]) <<< DIGIT_W);
+        end
+      end
+    end
+
+    // Join the halves and read the window
+    logic signed [ACC_W-1:0] sum_s5;
+    logic        [WIN_W-1:0] weight_s5;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sum_s5    <= '0;
+        weight_s5 <= '0;
+      end else begin
+        sum_s5    <= ACC_W'(half_s4[0]) + (ACC_W'(half_s4[1]) <<< (2 * DIGIT_W));
+        weight_s5 <= win[bank_s4][index_s4];
+      end
+    end
+
+    // Saturate the filter output
     logic signed [ROUNDED_W-1:0] rounded;
-    logic                        valid_s4;
-    logic                        active_s4;
-    logic                        dax_b_s4;
-    logic                        clip_s4;
-    logic signed [ INTERP_W-1:0] interp_s4;
-    logic        [    WIN_W-1:0] weight_s4;
+    logic                        clip_s6;
+    logic signed [ INTERP_W-1:0] interp_s6;
+    logic        [    WIN_W-1:0] weight_s6;
 
-    assign sum = ACC_W'(low_pair_s3) + ACC_W'(high_pair_s3);
-    assign rounded = ROUNDED_W'(sum >>> INTERP_FRAC);
+    assign rounded = ROUNDED_W'(sum_s5 >>> INTERP_FRAC);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        valid_s4  <= 1'b0;
-        active_s4 <= 1'b0;
-        dax_b_s4  <= 1'b0;
-        clip_s4   <= 1'b0;
-        interp_s4 <= '0;
-        weight_s4 <= '0;
+        clip_s6   <= 1'b0;
+        interp_s6 <= '0;
+        weight_s6 <= '0;
       end else begin
-        valid_s4  <= valid_s3;
-        active_s4 <= active_s3;
-        dax_b_s4  <= dax_b_s3;
-        clip_s4   <= (rounded > INTERP_MAX) || (rounded < INTERP_MIN);
+        clip_s6   <= (rounded > INTERP_MAX) || (rounded < INTERP_MIN);
+        weight_s6 <= weight_s5;
         if (rounded > INTERP_MAX) begin
-          interp_s4 <= INTERP_W'(INTERP_MAX);
+          interp_s6 <= INTERP_W'(INTERP_MAX);
         end else if (rounded < INTERP_MIN) begin
-          interp_s4 <= INTERP_W'(INTERP_MIN);
+          interp_s6 <= INTERP_W'(INTERP_MIN);
         end else begin
-          interp_s4 <= INTERP_W'(rounded);
+          interp_s6 <= INTERP_W'(rounded);
         end
-        weight_s4 <= win[bank_s3][index_s3];
       end
     end
 
-    // Window product, one part per digit of the weight
-    logic                            valid_s5;
-    logic                            active_s5;
-    logic                            dax_b_s5;
-    logic                            clip_s5;
-    logic signed [     INTERP_W-1:0] interp_s5;
-    logic signed [WEIGHT_PART_W-1:0] weighted_s5[WEIGHT_DIGITS];
+    // Multiply by the digits of the window value, with the rounding half of
+    // the main term in the lowest digit
+    logic signed [WEIGHT_PART_W-1:0] weight_part_s7[WEIGHT_DIGITS];
+    logic                            clip_s7;
+    logic signed [     INTERP_W-1:0] interp_s7;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        valid_s5  <= 1'b0;
-        active_s5 <= 1'b0;
-        dax_b_s5  <= 1'b0;
-        clip_s5   <= 1'b0;
-        interp_s5 <= '0;
-        for (int digit = 0; digit < WEIGHT_DIGITS; digit++) begin
-          weighted_s5[digit] <= '0;
-        end
+        weight_part_s7 <= '{default: '0};
+        clip_s7        <= 1'b0;
+        interp_s7      <= '0;
       end else begin
-        valid_s5  <= valid_s4;
-        active_s5 <= active_s4;
-        dax_b_s5  <= dax_b_s4;
-        clip_s5   <= clip_s4;
-        interp_s5 <= interp_s4;
         for (int digit = 0; digit < WEIGHT_DIGITS; digit++) begin
-          weighted_s5[digit] <= interp_s4 * $signed({1'b0, weight_s4[DIGIT_W*digit+:DIGIT_W]});
+          weight_part_s7[digit] <= interp_s6 * $signed({1'b0, weight_s6[DIGIT_W*digit+:DIGIT_W]})
+              + ((digit == 0) ? APOD_HALF : WEIGHT_PART_W'(0));
         end
+        clip_s7   <= clip_s6;
+        interp_s7 <= interp_s6;
       end
     end
 
-    // Main term and routing
+    // Join the digits in pairs
+    logic signed [WEIGHT_HALF_W-1:0] weight_half_s8[2];
+    logic                            clip_s8;
+    logic signed [     INTERP_W-1:0] interp_s8;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weight_half_s8 <= '{default: '0};
+        clip_s8        <= 1'b0;
+        interp_s8      <= '0;
+      end else begin
+        for (int half = 0; half < 2; half++) begin
+          weight_half_s8[half] <= WEIGHT_HALF_W'(weight_part_s7[2*half])
+              + (WEIGHT_HALF_W'(weight_part_s7[2*half+1]) <<< DIGIT_W);
+        end
+        clip_s8   <= clip_s7;
+        interp_s8 <= interp_s7;
+      end
+    end
+
+    // Join the halves and drop the fraction
     logic signed [    WEIGHTED_W-1:0] weighted;
-    logic signed [MAIN_ROUNDED_W-1:0] main_rounded;
-    logic                             main_clip;
-    logic signed [        TERM_W-1:0] main_term;
-    rsp_t                             term;
+    logic signed [MAIN_ROUNDED_W-1:0] main_rounded_s9;
+    logic                             clip_s9;
+    logic signed [      INTERP_W-1:0] interp_s9;
 
-    always_comb begin
-      weighted = '0;
-      for (int digit = 0; digit < WEIGHT_DIGITS; digit++) begin
-        weighted += WEIGHTED_W'(weighted_s5[digit]) <<< (DIGIT_W * digit);
+    assign weighted = WEIGHTED_W'(weight_half_s8[0])
+        + (WEIGHTED_W'(weight_half_s8[1]) <<< (2 * DIGIT_W));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        main_rounded_s9 <= '0;
+        clip_s9         <= 1'b0;
+        interp_s9       <= '0;
+      end else begin
+        main_rounded_s9 <= MAIN_ROUNDED_W'(weighted >>> APOD_FRAC);
+        clip_s9         <= clip_s8;
+        interp_s9       <= interp_s8;
       end
     end
 
-    assign main_rounded = MAIN_ROUNDED_W'((weighted + WEIGHTED_W'(1 << (APOD_FRAC - 1)))
-        >>> APOD_FRAC);
-    assign main_clip = (main_rounded > MAIN_MAX) || (main_rounded < MAIN_MIN);
+    // Saturate the main term and route the terms
+    logic                     main_clip;
+    logic signed [TERM_W-1:0] main_term;
+    rsp_t                     term;
+
+    assign main_clip = (main_rounded_s9 > MAIN_MAX) || (main_rounded_s9 < MAIN_MIN);
 
     always_comb begin
-      if (main_rounded > MAIN_MAX) begin
+      if (main_rounded_s9 > MAIN_MAX) begin
         main_term = TERM_W'(MAIN_MAX);
-      end else if (main_rounded < MAIN_MIN) begin
+      end else if (main_rounded_s9 < MAIN_MIN) begin
         main_term = TERM_W'(MAIN_MIN);
       end else begin
-        main_term = TERM_W'(main_rounded);
+        main_term = TERM_W'(main_rounded_s9);
       end
     end
 
     always_comb begin
       term       = '0;
-      term.valid = valid_s5;
-      if (active_s5) begin
+      term.valid = side[PIPE-1].valid;
+      if (side[PIPE-1].active) begin
         term.main = main_term;
-        if (dax_b_s5) begin
-          term.dax_b = interp_s5;
+        if (side[PIPE-1].dax_b) begin
+          term.dax_b = interp_s9;
         end else begin
-          term.dax_a = interp_s5;
+          term.dax_a = interp_s9;
         end
       end
     end
@@ -348,7 +386,7 @@ module kdb_interp_apod
         saturated[lane] <= 1'b0;
       end else begin
         rsp_o[lane]     <= term;
-        saturated[lane] <= active_s5 && (clip_s5 || main_clip);
+        saturated[lane] <= side[PIPE-1].active && (clip_s9 || main_clip);
       end
     end
   end
@@ -375,7 +413,7 @@ module kdb_interp_apod
 
     a_inactive_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !g_lane[lane].active_s5 |=> (rsp_o[lane].main == '0) && (rsp_o[lane].dax_a == '0)
+        !g_lane[lane].side[PIPE-1].active |=> (rsp_o[lane].main == '0) && (rsp_o[lane].dax_a == '0)
         && (rsp_o[lane].dax_b == '0))
     else $error("inactive context on lane %0d gives a nonzero term", lane);
   end
