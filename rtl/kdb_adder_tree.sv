@@ -13,8 +13,7 @@ module kdb_adder_tree #(
 
   localparam int LEAVES = 1 << LEVELS;
 
-  // Grow one bit per level and register after every second level, so a stage
-  // holds at most two adds.
+  // Grow one bit per level and register every level
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     localparam int NODES = LEAVES >> level;
     localparam int WIDTH = IN_W + level;
@@ -30,19 +29,11 @@ module kdb_adder_tree #(
         end
       end
     end else begin : g_add
-      logic signed [WIDTH-1:0] added[NODES];
-
       for (genvar index = 0; index < NODES; index++) begin : g_node
-        assign added[index] = WIDTH'(g_level[level-1].node[2*index])
-                            + WIDTH'(g_level[level-1].node[2*index+1]);
-      end
-
-      if (level % 2 == 0 || level == LEVELS) begin : g_reg
         always_ff @(posedge clk) begin
-          node <= added;
+          node[index] <= WIDTH'(g_level[level-1].node[2*index])
+                       + WIDTH'(g_level[level-1].node[2*index+1]);
         end
-      end else begin : g_wire
-        assign node = added;
       end
     end
   end

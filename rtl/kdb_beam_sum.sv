@@ -22,7 +22,7 @@ module kdb_beam_sum
   localparam int BEAMS = CFG.beams;
   localparam int GROUPS = SLOTS / BEAMS;
   localparam int TREE_LEVELS = (LANES > 1) ? $clog2(LANES) : 1;
-  localparam int TREE_LATENCY = (TREE_LEVELS + 1) / 2;
+  localparam int TREE_LATENCY = TREE_LEVELS;
   localparam int MAIN_TREE_W = TERM_W + TREE_LEVELS;
   localparam int DAX_TREE_W = DAX_W + TREE_LEVELS;
 
