@@ -25,6 +25,9 @@ module kdb_beam_sum
   localparam int TREE_LATENCY = TREE_LEVELS;
   localparam int MAIN_TREE_W = TERM_W + TREE_LEVELS;
   localparam int DAX_TREE_W = DAX_W + TREE_LEVELS;
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 0;
+  localparam int MAIN_ACC_W = MAIN_TREE_W + GROUP_W;
+  localparam int DAX_ACC_W = DAX_TREE_W + GROUP_W;
 
   typedef struct packed {
     logic              valid;
@@ -126,22 +129,24 @@ module kdb_beam_sum
   assign tree_slot  = acc_side.slot;
   assign tree_load  = acc_side.load;
 
-  // Accumulate the slots of each beam
-  logic signed [SUM_W-1:0] main_acc [BEAMS];
-  logic signed [SUM_W-1:0] dax_a_acc[BEAMS];
-  logic signed [SUM_W-1:0] dax_b_acc[BEAMS];
+  // Accumulate the slots of each beam. The accumulators hold only the bits
+  // that the sum of one slice can reach, and the cascade sees them sign
+  // extended to 32 bits.
+  logic signed [MAIN_ACC_W-1:0] main_acc [BEAMS];
+  logic signed [ DAX_ACC_W-1:0] dax_a_acc[BEAMS];
+  logic signed [ DAX_ACC_W-1:0] dax_b_acc[BEAMS];
 
   for (genvar beam = 0; beam < BEAMS; beam++) begin : g_acc
     always_ff @(posedge clk) begin
       if (acc_side.select[beam]) begin
         if (tree_load) begin
-          main_acc[beam]  <= SUM_W'(main_tree);
-          dax_a_acc[beam] <= SUM_W'(dax_a_tree);
-          dax_b_acc[beam] <= SUM_W'(dax_b_tree);
+          main_acc[beam]  <= MAIN_ACC_W'(main_tree);
+          dax_a_acc[beam] <= DAX_ACC_W'(dax_a_tree);
+          dax_b_acc[beam] <= DAX_ACC_W'(dax_b_tree);
         end else begin
-          main_acc[beam]  <= main_acc[beam] + SUM_W'(main_tree);
-          dax_a_acc[beam] <= dax_a_acc[beam] + SUM_W'(dax_a_tree);
-          dax_b_acc[beam] <= dax_b_acc[beam] + SUM_W'(dax_b_tree);
+          main_acc[beam]  <= main_acc[beam] + MAIN_ACC_W'(main_tree);
+          dax_a_acc[beam] <= dax_a_acc[beam] + DAX_ACC_W'(dax_a_tree);
+          dax_b_acc[beam] <= dax_b_acc[beam] + DAX_ACC_W'(dax_b_tree);
         end
       end
     end
@@ -169,9 +174,9 @@ module kdb_beam_sum
     own.valid = own_valid;
     own.tag   = own_tag;
     for (int beam = 0; beam < BEAMS; beam++) begin
-      own.main[beam]  = main_acc[beam];
-      own.dax_a[beam] = dax_a_acc[beam];
-      own.dax_b[beam] = dax_b_acc[beam];
+      own.main[beam]  = SUM_W'(main_acc[beam]);
+      own.dax_a[beam] = SUM_W'(dax_a_acc[beam]);
+      own.dax_b[beam] = SUM_W'(dax_b_acc[beam]);
     end
   end
 
@@ -212,20 +217,20 @@ module kdb_beam_sum
 
   // Accumulators never wrap
   for (genvar beam = 0; beam < BEAMS; beam++) begin : g_wrap
-    logic signed [SUM_W:0] main_wide;
-    logic signed [SUM_W:0] dax_a_wide;
-    logic signed [SUM_W:0] dax_b_wide;
+    logic signed [MAIN_ACC_W:0] main_wide;
+    logic signed [ DAX_ACC_W:0] dax_a_wide;
+    logic signed [ DAX_ACC_W:0] dax_b_wide;
 
-    assign main_wide  = (SUM_W + 1)'(main_acc[beam]) + (SUM_W + 1)'(main_tree);
-    assign dax_a_wide = (SUM_W + 1)'(dax_a_acc[beam]) + (SUM_W + 1)'(dax_a_tree);
-    assign dax_b_wide = (SUM_W + 1)'(dax_b_acc[beam]) + (SUM_W + 1)'(dax_b_tree);
+    assign main_wide  = (MAIN_ACC_W + 1)'(main_acc[beam]) + (MAIN_ACC_W + 1)'(main_tree);
+    assign dax_a_wide = (DAX_ACC_W + 1)'(dax_a_acc[beam]) + (DAX_ACC_W + 1)'(dax_a_tree);
+    assign dax_b_wide = (DAX_ACC_W + 1)'(dax_b_acc[beam]) + (DAX_ACC_W + 1)'(dax_b_tree);
 
     a_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n)
         acc_side.select[beam] && !tree_load
-        |-> main_wide[SUM_W] == main_wide[SUM_W-1]
-         && dax_a_wide[SUM_W] == dax_a_wide[SUM_W-1]
-         && dax_b_wide[SUM_W] == dax_b_wide[SUM_W-1])
+        |-> main_wide[MAIN_ACC_W] == main_wide[MAIN_ACC_W-1]
+         && dax_a_wide[DAX_ACC_W] == dax_a_wide[DAX_ACC_W-1]
+         && dax_b_wide[DAX_ACC_W] == dax_b_wide[DAX_ACC_W-1])
     else $error("beam accumulator wrapped");
   end
 `endif
