@@ -522,9 +522,9 @@ sends three beats with the two-beam words. Beside the data run the valid bit,
 the tag (the line's ``line_id``), the first-output flag and the mark.
 
 A slice at position p adds the upstream beat to its own and registers the
-result in two stages, so the hop costs two cycles, and it delays its own sums
-by 2p cycles so that every slice adds the same output sample. The head slice
-ignores its input. A slice compares the upstream valid, tag and first flag
+result in three stages, so the hop costs three cycles, and it delays its own
+sums by 3p cycles so that every slice adds the same output sample. The head
+slice ignores its input. A slice compares the upstream valid, tag and first flag
 with its own in the first beat of each period in which either is valid. If
 they disagree, it treats the upstream as zero for the whole period, marks the
 period and sets ``cascade``. A slice with no output of its own in that

@@ -21,9 +21,11 @@ module kdb_cascade
   localparam int WORDS = SUMS_PER_BEAM * BEAMS;
   localparam int BEATS = (WORDS + 1) / 2;
   localparam int BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
-  localparam int HOP_STAGES = 2;
+  localparam int HOP_STAGES = 3;
   localparam int MAX_POSITION = 3;
   localparam int DELAY_STAGES = HOP_STAGES * MAX_POSITION;
+  localparam int LOW_W = SUM_W / 2;
+  localparam int HIGH_W = SUM_W - LOW_W;
 
   typedef struct packed {
     logic                 slot;
@@ -33,6 +35,18 @@ module kdb_cascade
     kdb_out_tag_t         tag;
     logic [CASCADE_W-1:0] data;
   } beat_t;
+
+  typedef struct packed {
+    logic                   slot;
+    logic                   first_beat;
+    logic                   last_beat;
+    logic [BEAT_W-1:0]      beat;
+    kdb_out_tag_t           tag;
+    logic                   mark;
+    logic [1:0][LOW_W:0]    low;
+    logic [1:0][HIGH_W-1:0] own_high;
+    logic [1:0][HIGH_W-1:0] up_high;
+  } judged_t;
 
   // Order the words as M0, A0, B0, M1, ...
   logic [2*BEATS-1:0][SUM_W-1:0] own_words;
@@ -98,7 +112,7 @@ module kdb_cascade
     end
   end
 
-  // Delay own beats by two cycles per position
+  // Delay own beats by one hop per position
   beat_t delay_line[DELAY_STAGES+1];
   beat_t delay_tap;
   beat_t own_beat;
@@ -164,24 +178,47 @@ module kdb_cascade
   assign use_upstream = own_beat.first_beat ? use_now : use_held;
   assign beat_mark    = own_beat.first_beat ? mark_now : mark_held;
 
-  // Add per word with saturation
+  // Add the low halves of the words and carry the high halves
+  judged_t judged;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      judged <= '0;
+    end else begin
+      judged.slot       <= own_beat.slot;
+      judged.first_beat <= own_beat.first_beat;
+      judged.last_beat  <= own_beat.last_beat;
+      judged.beat       <= own_beat.beat;
+      judged.tag        <= own_beat.tag;
+      judged.mark       <= beat_mark;
+      for (int half = 0; half < 2; half++) begin
+        logic [SUM_W-1:0] own_word;
+        logic [SUM_W-1:0] up_word;
+        own_word = own_beat.data[half*SUM_W+:SUM_W];
+        up_word  = use_upstream ? upstream.data[half*SUM_W+:SUM_W] : '0;
+        judged.low[half]      <= (LOW_W + 1)'(own_word[LOW_W-1:0]) + (LOW_W + 1)'(up_word[LOW_W-1:0]);
+        judged.own_high[half] <= own_word[SUM_W-1:LOW_W];
+        judged.up_high[half]  <= up_word[SUM_W-1:LOW_W];
+      end
+    end
+  end
+
+  // Add the high halves with the carry and saturate
   logic [1:0][SUM_W-1:0] sum_words;
   logic [1:0]            word_saturated;
 
   for (genvar half = 0; half < 2; half++) begin : g_word
-    logic signed [SUM_W-1:0] own_word;
-    logic signed [SUM_W-1:0] up_word;
-    logic signed [  SUM_W:0] wide;
+    logic signed [HIGH_W:0] high;
 
-    assign own_word = own_beat.data[half*SUM_W+:SUM_W];
-    assign up_word  = use_upstream ? upstream.data[half*SUM_W+:SUM_W] : '0;
-    assign wide     = (SUM_W + 1)'(own_word) + (SUM_W + 1)'(up_word);
+    assign high = (HIGH_W + 1)'($signed(judged.own_high[half]))
+                + (HIGH_W + 1)'($signed(judged.up_high[half]))
+                + (HIGH_W + 1)'(judged.low[half][LOW_W]);
 
     always_comb begin
-      word_saturated[half] = wide[SUM_W] != wide[SUM_W-1];
+      word_saturated[half] = high[HIGH_W] != high[HIGH_W-1];
       if (!word_saturated[half]) begin
-        sum_words[half] = wide[SUM_W-1:0];
-      end else if (wide[SUM_W]) begin
+        sum_words[half] = {high[HIGH_W-1:0], judged.low[half][LOW_W-1:0]};
+      end else if (high[HIGH_W]) begin
         sum_words[half] = {1'b1, {(SUM_W - 1) {1'b0}}};
       end else begin
         sum_words[half] = {1'b0, {(SUM_W - 1) {1'b1}}};
@@ -194,10 +231,10 @@ module kdb_cascade
     if (!rst_n) begin
       cascade_o <= '0;
     end else begin
-      cascade_o.valid <= own_beat.slot && own_beat.tag.valid;
-      cascade_o.tag   <= own_beat.tag.line_id;
-      cascade_o.first <= own_beat.tag.first;
-      cascade_o.mark  <= beat_mark;
+      cascade_o.valid <= judged.slot && judged.tag.valid;
+      cascade_o.tag   <= judged.tag.line_id;
+      cascade_o.first <= judged.tag.first;
+      cascade_o.mark  <= judged.mark;
       cascade_o.data  <= sum_words;
     end
   end
@@ -209,7 +246,7 @@ module kdb_cascade
 
   for (genvar beat = 0; beat < BEATS; beat++) begin : g_collect
     always_ff @(posedge clk) begin
-      if (own_beat.slot && own_beat.beat == BEAT_W'(beat)) begin
+      if (judged.slot && judged.beat == BEAT_W'(beat)) begin
         final_words[2*beat]   <= sum_words[0];
         final_words[2*beat+1] <= sum_words[1];
       end
@@ -221,10 +258,10 @@ module kdb_cascade
       final_valid <= 1'b0;
       final_tag   <= '0;
     end else begin
-      final_valid <= own_beat.last_beat;
-      if (own_beat.first_beat) begin
-        final_tag      <= own_beat.tag;
-        final_tag.mark <= mark_now;
+      final_valid <= judged.last_beat;
+      if (judged.first_beat) begin
+        final_tag      <= judged.tag;
+        final_tag.mark <= judged.mark;
       end
     end
   end
@@ -243,14 +280,23 @@ module kdb_cascade
   // Raise events, saturation once per period
   logic saturated_held;
   logic saturated_any;
+  logic mismatch_seen;
 
-  assign saturated_any = own_beat.tag.valid && |word_saturated;
+  assign saturated_any = judged.tag.valid && |word_saturated;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       saturated_held <= 1'b0;
-    end else if (own_beat.slot) begin
-      saturated_held <= !own_beat.last_beat && (saturated_any || (saturated_held && !own_beat.first_beat));
+    end else if (judged.slot) begin
+      saturated_held <= !judged.last_beat && (saturated_any || (saturated_held && !judged.first_beat));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mismatch_seen <= 1'b0;
+    end else begin
+      mismatch_seen <= own_beat.first_beat && mismatch_now;
     end
   end
 
@@ -259,9 +305,9 @@ module kdb_cascade
       evt_o <= '0;
     end else begin
       evt_o <= '0;
-      evt_o.flag[FLAG_CASCADE] <= own_beat.first_beat && mismatch_now;
-      evt_o.flag[FLAG_SATURATE] <= own_beat.last_beat
-                                && (saturated_any || (saturated_held && !own_beat.first_beat));
+      evt_o.flag[FLAG_CASCADE] <= mismatch_seen;
+      evt_o.flag[FLAG_SATURATE] <= judged.last_beat
+                                && (saturated_any || (saturated_held && !judged.first_beat));
     end
   end
 
@@ -269,20 +315,24 @@ module kdb_cascade
   // Count beats of each run on the output
   logic [          3:0] run_count;
   logic                 output_was_valid;
-  logic                 upstream_was_valid;
-  logic [LINE_ID_W-1:0] upstream_was_tag;
+  logic                 upstream_was_valid[HOP_STAGES-1];
+  logic [LINE_ID_W-1:0] upstream_was_tag  [HOP_STAGES-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_count          <= '0;
       output_was_valid   <= 1'b0;
-      upstream_was_valid <= 1'b0;
-      upstream_was_tag   <= '0;
+      upstream_was_valid <= '{default: 1'b0};
+      upstream_was_tag   <= '{default: '0};
     end else begin
-      run_count          <= cascade_o.valid ? run_count + 1'b1 : '0;
-      output_was_valid   <= cascade_o.valid;
-      upstream_was_valid <= upstream.valid;
-      upstream_was_tag   <= upstream.tag;
+      run_count             <= cascade_o.valid ? run_count + 1'b1 : '0;
+      output_was_valid      <= cascade_o.valid;
+      upstream_was_valid[0] <= upstream.valid;
+      upstream_was_tag[0]   <= upstream.tag;
+      for (int stage = 1; stage < HOP_STAGES - 1; stage++) begin
+        upstream_was_valid[stage] <= upstream_was_valid[stage-1];
+        upstream_was_tag[stage]   <= upstream_was_tag[stage-1];
+      end
     end
   end
 
@@ -300,12 +350,13 @@ module kdb_cascade
   assert property (@(posedge clk) disable iff (!rst_n) run_count <= 4'(BEATS))
   else $error("cascade run longer than %0d beats", BEATS);
 
-  // An accepted upstream beat leaves two cycles after it arrived
+  // An accepted upstream beat leaves three cycles after it arrived
   a_hop_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       own_beat.slot && use_upstream
-      |=> cascade_o.valid && upstream_was_valid && upstream_was_tag == cascade_o.tag)
-  else $error("hop latency is not two cycles");
+      |-> ##(HOP_STAGES - 1) cascade_o.valid && upstream_was_valid[HOP_STAGES-2]
+      && upstream_was_tag[HOP_STAGES-2] == cascade_o.tag)
+  else $error("hop latency is not %0d cycles", HOP_STAGES);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) cascade_o.valid |-> !$isunknown(cascade_o))

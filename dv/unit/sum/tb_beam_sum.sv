@@ -14,6 +14,7 @@ module tb_beam_sum;
   localparam int WORDS = SUMS_PER_BEAM * BEAMS;
   localparam int BEATS = (WORDS + 1) / 2;
   localparam int WATCHDOG = PERIODS * 16 + 400;
+  localparam int HOP_CYCLES = 3;
 
   typedef logic [2*BEATS-1:0][SUM_W-1:0] words_t;
 
@@ -283,7 +284,7 @@ module tb_beam_sum;
     repeat (gap) @(posedge clk);
   endtask
 
-  // Latency from slot 0 to the first beat and to the sum tick, less 2 * position
+  // Latency from slot 0 to the first beat and to the sum tick, less one hop per position
   longint beat_latency = -1;
   longint sum_latency = -1;
   int     latency_errors = 0;
@@ -292,7 +293,7 @@ module tb_beam_sum;
                                         input string what);
     if (reference < 0) begin
       reference = value;
-      $display("%s latency: %0d cycles plus two per position", what, value);
+      $display("%s latency: %0d cycles plus %0d per position", what, value, HOP_CYCLES);
     end else if (value != reference) begin
       latency_errors++;
       $error("slice %0d: %s latency %0d, expected %0d", p, what, value, reference);
@@ -314,7 +315,7 @@ module tb_beam_sum;
         end else begin
           exp  = expect_sums[p].pop_front();
           good = sums[p].tag == exp.tag;
-          check_latency(sum_latency, cycle - exp.start - 2 * p, p, "sum");
+          check_latency(sum_latency, cycle - exp.start - HOP_CYCLES * p, p, "sum");
           for (int beam = 0; beam < MAX_BEAMS; beam++) begin
             logic [SUM_W-1:0] main_ref, a_ref, b_ref;
             main_ref = beam < BEAMS ? exp.words[3*beam] : '0;
@@ -340,7 +341,7 @@ module tb_beam_sum;
         end else begin
           exp      = expect_beats[p][0];
           data_ref = {exp.words[2*beat_index+1], exp.words[2*beat_index]};
-          if (beat_index == 0) check_latency(beat_latency, cycle - exp.start - 2 * p, p, "cascade");
+          if (beat_index == 0) check_latency(beat_latency, cycle - exp.start - HOP_CYCLES * p, p, "cascade");
           if (cascade_out[p].data == data_ref && cascade_out[p].tag == exp.tag.line_id
               && cascade_out[p].first == exp.tag.first && cascade_out[p].mark == exp.tag.mark) begin
             passed++;
@@ -413,10 +414,10 @@ module tb_beam_sum;
                saturate_seen[p]);
     end
 
-    // Each hop costs two cycles
+    // Each hop costs the same number of cycles
     if (latency_errors == 0 && beat_latency >= 0 && sum_latency >= 0) begin
       passed++;
-      $display("hop timing: two cycles per position on every period");
+      $display("hop timing: %0d cycles per position on every period", HOP_CYCLES);
     end else begin
       failed++;
       $error("hop timing: %0d latency errors", latency_errors);
