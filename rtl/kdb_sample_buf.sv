@@ -23,7 +23,6 @@ module kdb_sample_buf
   localparam int BEAMS = CFG.beams;
   localparam int BEAM_SHIFT = $clog2(BEAMS);
   localparam int LANE_CHANNELS = SLOTS / BEAMS;
-  localparam int LANE_CH_W = (LANE_CHANNELS > 1) ? $clog2(LANE_CHANNELS) : 1;
   localparam int WORD_AW = RING_AW - 2;
   localparam int OFFSET_W = 2;
 
@@ -40,22 +39,23 @@ module kdb_sample_buf
   kdb_slot_t                 slot_s1;
   kdb_slot_t                 slot_s2;
   logic      [  WORD_AW-1:0] word_s1       [   LANES];
-  logic      [  BANK_AW-1:0] even_row_s1   [   LANES];
-  logic      [  BANK_AW-1:0] odd_row_s1    [   LANES];
+  logic      [  BANK_AW-1:0] even_row      [   LANES];
+  logic      [  BANK_AW-1:0] odd_row       [   LANES];
   logic      [ OFFSET_W-1:0] offset_s1     [   LANES];
   logic      [ OFFSET_W-1:0] offset_s2     [   LANES];
-  logic                      odd_first_s2  [   LANES];
   logic      [     TAPS-1:0] zero_s1       [   LANES];
   logic      [     TAPS-1:0] zero_s2       [   LANES];
-  logic      [LANE_CH_W-1:0] channel_s2;
 
   // Write staging
   word_t                     staging       [CHANNELS];
+  logic                      word_done;
+  logic      [ CHANNELS-1:0] pending_next;
+  logic      [  WORD_AW-1:0] word_next;
   logic      [ CHANNELS-1:0] write_pending;
   logic      [ CHANNELS-1:0] write_go;
   logic      [  WORD_AW-1:0] write_word;
 
-  // Bank ports
+  // Bank ports, each driven straight from a register
   logic      [ CHANNELS-1:0] read_en;
   logic      [ CHANNELS-1:0] even_ce;
   logic      [ CHANNELS-1:0] even_we;
@@ -65,44 +65,43 @@ module kdb_sample_buf
   logic      [  BANK_AW-1:0] odd_addr      [CHANNELS];
   word_t                     even_rdata    [CHANNELS];
   word_t                     odd_rdata     [CHANNELS];
+  logic      [ CHANNELS-1:0] even_first_s2;
+  logic      [ CHANNELS-1:0] odd_first_s2;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_req
-    logic signed [TAP_W:0] tap_first;
-    logic signed [TAP_W:0] end_distance;
-    logic [RING_AW-1:0] ring_first;
-    logic [WORD_AW-1:0] word_first;
-    logic [TAPS-1:0] zero;
-
-    assign tap_first = (TAP_W + 1)'(req_i[lane].tap0);
-    assign end_distance = tap_first - $signed({3'b000, slot_i.own_end});
+    logic        [RING_AW-1:0] ring_first;
+    logic        [WORD_AW-1:0] word_first;
+    logic signed [  TAP_W:0] tap_first;
+    logic signed [  TAP_W:0] end_distance;
 
     // Ring address of the first tap
     assign ring_first = slot_i.line_base + req_i[lane].tap0[RING_AW-1:0];
     assign word_first = ring_first[RING_AW-1:OFFSET_W];
 
-    // Zero taps before the line and past its closed end
-    for (genvar tap = 0; tap < TAPS; tap++) begin : g_zero
-      assign zero[tap] = !req_i[lane].valid
-          || (tap_first < -(TAP_W + 1)'(tap))
-          || (!slot_i.own_open && (end_distance >= -(TAP_W + 1)'(tap)));
-    end
+    // Rows of the two words in their banks
+    assign even_row[lane] = BANK_AW'((word_first + 1'b1) >> 1);
+    assign odd_row[lane]  = word_first[WORD_AW-1:1];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        req_s1[lane]      <= '0;
-        word_s1[lane]     <= '0;
-        even_row_s1[lane] <= '0;
-        odd_row_s1[lane]  <= '0;
-        offset_s1[lane]   <= '0;
-        zero_s1[lane]     <= '0;
+        req_s1[lane]    <= '0;
+        word_s1[lane]   <= '0;
+        offset_s1[lane] <= '0;
       end else begin
-        req_s1[lane]      <= req_i[lane];
-        word_s1[lane]     <= word_first;
-        even_row_s1[lane] <= BANK_AW'((word_first + 1'b1) >> 1);
-        odd_row_s1[lane]  <= word_first[WORD_AW-1:1];
-        offset_s1[lane]   <= ring_first[OFFSET_W-1:0];
-        zero_s1[lane]     <= zero;
+        req_s1[lane]    <= req_i[lane];
+        word_s1[lane]   <= word_first;
+        offset_s1[lane] <= ring_first[OFFSET_W-1:0];
       end
+    end
+
+    // Zero taps before the line and past its closed end, during the bank read
+    assign tap_first = (TAP_W + 1)'(req_s1[lane].tap0);
+    assign end_distance = tap_first - $signed({3'b000, slot_s1.own_end});
+
+    for (genvar tap = 0; tap < TAPS; tap++) begin : g_zero
+      assign zero_s1[lane][tap] = !req_s1[lane].valid
+          || (tap_first < -(TAP_W + 1)'(tap))
+          || (!slot_s1.own_open && (end_distance >= -(TAP_W + 1)'(tap)));
     end
   end
 
@@ -120,23 +119,28 @@ module kdb_sample_buf
   end
 
   // Stage incoming samples
+  assign word_done = sample_we_i && (sample_addr_i[OFFSET_W-1:0] == OFFSET_W'(WORD_SAMPLES - 1));
+  assign pending_next = word_done ? '1 : write_pending & ~write_go;
+  assign word_next = word_done ? sample_addr_i[RING_AW-1:OFFSET_W] : write_word;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pending <= '0;
       write_word    <= '0;
     end else begin
-      if (sample_we_i && (sample_addr_i[OFFSET_W-1:0] == OFFSET_W'(WORD_SAMPLES - 1))) begin
-        write_pending <= '1;
-        write_word    <= sample_addr_i[RING_AW-1:OFFSET_W];
-      end else begin
-        write_pending <= write_pending & ~write_go;
-      end
+      write_pending <= pending_next;
+      write_word    <= word_next;
     end
   end
+
+  assign write_go = write_pending & ~read_en;
 
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_channel
     localparam int LANE = ch / LANE_CHANNELS;
     localparam int LOCAL = ch % LANE_CHANNELS;
+
+    logic read_next;
+    logic write_next;
 
     always_ff @(posedge clk) begin
       if (sample_we_i) begin
@@ -144,17 +148,32 @@ module kdb_sample_buf
       end
     end
 
-    // Read in own slots, write in any other cycle
-    assign read_en[ch] = req_s1[LANE].valid && slot_s1.valid
-        && ((slot_s1.slot >> BEAM_SHIFT) == SLOT_W'(LOCAL));
-    assign write_go[ch] = write_pending[ch] && !read_en[ch];
+    // Read in own slots, write in any other cycle. The port values are
+    // decided a cycle ahead so that no logic sits between the registers and
+    // the macro pins.
+    assign read_next = req_i[LANE].valid && slot_i.valid
+        && ((slot_i.slot >> BEAM_SHIFT) == SLOT_W'(LOCAL));
+    assign write_next = pending_next[ch] && !read_next;
 
-    assign even_we[ch] = write_go[ch] && !write_word[0];
-    assign odd_we[ch] = write_go[ch] && write_word[0];
-    assign even_ce[ch] = read_en[ch] || even_we[ch];
-    assign odd_ce[ch] = read_en[ch] || odd_we[ch];
-    assign even_addr[ch] = read_en[ch] ? even_row_s1[LANE] : write_word[WORD_AW-1:1];
-    assign odd_addr[ch] = read_en[ch] ? odd_row_s1[LANE] : write_word[WORD_AW-1:1];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_en[ch]   <= 1'b0;
+        even_we[ch]   <= 1'b0;
+        odd_we[ch]    <= 1'b0;
+        even_ce[ch]   <= 1'b0;
+        odd_ce[ch]    <= 1'b0;
+        even_addr[ch] <= '0;
+        odd_addr[ch]  <= '0;
+      end else begin
+        read_en[ch]   <= read_next;
+        even_we[ch]   <= write_next && !word_next[0];
+        odd_we[ch]    <= write_next && word_next[0];
+        even_ce[ch]   <= read_next || (write_next && !word_next[0]);
+        odd_ce[ch]    <= read_next || (write_next && word_next[0]);
+        even_addr[ch] <= read_next ? even_row[LANE] : word_next[WORD_AW-1:1];
+        odd_addr[ch]  <= read_next ? odd_row[LANE] : word_next[WORD_AW-1:1];
+      end
+    end
 
     kdb_ram_sp #(
         .WORDS(BANK_ROWS),
@@ -181,12 +200,16 @@ module kdb_sample_buf
     );
   end
 
-  // Carry the request beside the bank read
+  // Note which bank of the channel holds the first word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      channel_s2 <= '0;
+      even_first_s2 <= '0;
+      odd_first_s2  <= '0;
     end else begin
-      channel_s2 <= LANE_CH_W'(slot_s1.slot >> BEAM_SHIFT);
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        even_first_s2[ch] <= read_en[ch] && !word_s1[ch/LANE_CHANNELS][0];
+        odd_first_s2[ch]  <= read_en[ch] && word_s1[ch/LANE_CHANNELS][0];
+      end
     end
   end
 
@@ -198,29 +221,31 @@ module kdb_sample_buf
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        req_s2[lane]       <= '0;
-        offset_s2[lane]    <= '0;
-        odd_first_s2[lane] <= 1'b0;
-        zero_s2[lane]      <= '0;
+        req_s2[lane]    <= '0;
+        offset_s2[lane] <= '0;
+        zero_s2[lane]   <= '0;
       end else begin
-        req_s2[lane]       <= req_s1[lane];
-        offset_s2[lane]    <= offset_s1[lane];
-        odd_first_s2[lane] <= word_s1[lane][0];
-        zero_s2[lane]      <= zero_s1[lane];
+        req_s2[lane]    <= req_s1[lane];
+        offset_s2[lane] <= offset_s1[lane];
+        zero_s2[lane]   <= zero_s1[lane];
       end
     end
 
-    // Order the two words of the lane's channel
+    // Order the two words of the channel that was read. A lane reads at most
+    // one of its channels in a cycle, and a lane that read none has all its
+    // taps zeroed.
     always_comb begin
       first_word  = '0;
       second_word = '0;
       for (int local_ch = 0; local_ch < LANE_CHANNELS; local_ch++) begin
-        if (channel_s2 == LANE_CH_W'(local_ch)) begin
-          first_word = odd_first_s2[lane] ? odd_rdata[lane*LANE_CHANNELS+local_ch]
-              : even_rdata[lane*LANE_CHANNELS+local_ch];
-          second_word = odd_first_s2[lane] ? even_rdata[lane*LANE_CHANNELS+local_ch]
-              : odd_rdata[lane*LANE_CHANNELS+local_ch];
-        end
+        first_word |= {BANK_DW{even_first_s2[lane*LANE_CHANNELS+local_ch]}}
+            & even_rdata[lane*LANE_CHANNELS+local_ch];
+        first_word |= {BANK_DW{odd_first_s2[lane*LANE_CHANNELS+local_ch]}}
+            & odd_rdata[lane*LANE_CHANNELS+local_ch];
+        second_word |= {BANK_DW{even_first_s2[lane*LANE_CHANNELS+local_ch]}}
+            & odd_rdata[lane*LANE_CHANNELS+local_ch];
+        second_word |= {BANK_DW{odd_first_s2[lane*LANE_CHANNELS+local_ch]}}
+            & even_rdata[lane*LANE_CHANNELS+local_ch];
       end
     end
 
