@@ -27,14 +27,20 @@ module kdb_fir
   localparam int STEPS = 16;
   localparam int STEP_W = 4;
   localparam int TAP_IDX_W = 5;
+  localparam int TAP_SLOTS = 2 ** TAP_IDX_W;
   localparam int BANKS = 2;
+  localparam int DATA_LIMB_W = FIR_IN_W / 2;
+  localparam int COEF_LIMB_W = FIR_COEF_W / 2;
+  localparam int LIMB_PROD_W = DATA_LIMB_W + COEF_LIMB_W;
   localparam int PROD_W = FIR_IN_W + FIR_COEF_W;
   localparam int ACC_W = PROD_W + 4;
-  localparam int OUT_SHIFT = 16;
-  localparam int OUT_STAGES = 6;
   localparam int LOW_W = ACC_W / 2;
+  localparam int OUT_SHIFT = 16;
+  localparam int MAC_STAGES = 5;
+  localparam int OUT_STAGES = 7;
   localparam logic [FIR_COEF_W-1:0] COEF_UNITY = FIR_COEF_W'(16384);
   localparam int UNITY_TAP = 15;
+  localparam logic signed [ACC_W-1:0] OUT_HALF = ACC_W'(1) <<< (OUT_SHIFT - 1);
   localparam logic signed [IQ_W-1:0] OUT_MAX = {1'b0, {(IQ_W - 1) {1'b1}}};
   localparam logic signed [IQ_W-1:0] OUT_MIN = {1'b1, {(IQ_W - 1) {1'b0}}};
   localparam int SCALED_W = ACC_W - OUT_SHIFT;
@@ -43,6 +49,7 @@ module kdb_fir
 
   // Coefficient banks
   logic [BANKS-1:0][FIR_TAPS-1:0][FIR_COEF_W-1:0] coef_q;
+  logic [BANKS-1:0][TAP_SLOTS-1:0][FIR_COEF_W-1:0] coef;
   logic tab_hit;
   logic tab_bank;
   logic [TAP_IDX_W-1:0] tab_tap;
@@ -51,6 +58,16 @@ module kdb_fir
   assign tab_hit  = tab_req_i.valid && (tab_req_i.table_sel == TAB_FIR);
   assign tab_bank = tab_req_i.index[TAP_IDX_W];
   assign tab_tap  = tab_req_i.index[TAP_IDX_W-1:0];
+
+  // Widen each bank to every 5-bit index, the slot past the last tap reads zero
+  always_comb begin
+    coef = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int tap = 0; tap < FIR_TAPS; tap++) begin
+        coef[bank][tap] = coef_q[bank][tap];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,14 +78,14 @@ module kdb_fir
       end
       tab_rdata_q <= '0;
     end else begin
-      if (tab_hit && tab_req_i.write && tab_tap < TAP_IDX_W'(FIR_TAPS)) begin
-        coef_q[tab_bank][tab_tap] <= tab_req_i.wdata[FIR_COEF_W-1:0];
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int tap = 0; tap < FIR_TAPS; tap++) begin
+          if (tab_hit && tab_req_i.write && tab_bank == 1'(bank) && tab_tap == TAP_IDX_W'(tap)) begin
+            coef_q[bank][tap] <= tab_req_i.wdata[FIR_COEF_W-1:0];
+          end
+        end
       end
-      if (tab_hit && !tab_req_i.write && tab_tap < TAP_IDX_W'(FIR_TAPS)) begin
-        tab_rdata_q <= APB_DW'(coef_q[tab_bank][tab_tap]);
-      end else begin
-        tab_rdata_q <= '0;
-      end
+      tab_rdata_q <= (tab_hit && !tab_req_i.write) ? APB_DW'(coef[tab_bank][tab_tap]) : '0;
     end
   end
 
@@ -161,146 +178,159 @@ module kdb_fir
     end
   end
 
-  // Partial sums of the transposed form, s[k] for k = 1 to 30
-  logic signed [ACC_W-1:0] partial_q[JOBS][1:FIR_TAPS-1];
-
   // Issue: group g takes tap 2*step + g, tap 0 gives the output
-  logic [GROUPS-1:0] op_valid_q;
-  logic [TAP_IDX_W-1:0] op_tap_q[GROUPS];
-  logic signed [FIR_COEF_W-1:0] op_coef_q[GROUPS];
-  logic signed [ACC_W-1:0] op_acc_q[GROUPS][JOBS];
-  logic signed [FIR_IN_W-1:0] op_data_q[JOBS];
-
-  logic [TAP_IDX_W-1:0] issue_tap[GROUPS];
   logic [GROUPS-1:0] issue;
+  logic out_issue;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      issue_tap[g] = {step_q, 1'b0} + TAP_IDX_W'(g);
-      issue[g] = busy_q && !cur_drop_q && issue_tap[g] < TAP_IDX_W'(FIR_TAPS)
-          && (!short_q || issue_tap[g] == 0);
+      issue[g] = busy_q && !cur_drop_q && {step_q, 1'(g)} < TAP_IDX_W'(FIR_TAPS)
+          && (!short_q || {step_q, 1'(g)} == '0);
     end
   end
 
+  assign out_issue = busy_q && step_q == 0;
+
+  // Step, valid and first flag beside the multiply-accumulate stages
+  logic [MAC_STAGES:1][GROUPS-1:0] mac_valid_q;
+  logic [MAC_STAGES:1][STEP_W-1:0] mac_step_q;
+  logic op_first_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_valid_q <= '0;
+      mac_valid_q <= '0;
     end else begin
-      op_valid_q <= issue;
+      mac_valid_q <= {mac_valid_q[MAC_STAGES-1:1], issue};
     end
   end
 
   always_ff @(posedge clk) begin
+    mac_step_q <= {mac_step_q[MAC_STAGES-1:1], step_q};
+    op_first_q <= cur_first_q;
+  end
+
+  // Operands, one register pair for each multiplier
+  // Keep every copy, or synthesis joins the equal registers and the sample
+  // line and coefficient fan out to all multipliers again.
+  (* keep *) logic signed [FIR_COEF_W-1:0] op_coef_q[GROUPS][JOBS];
+  (* keep *) logic signed [FIR_IN_W-1:0] op_data_q[GROUPS][JOBS];
+
+  always_ff @(posedge clk) begin
     for (int g = 0; g < GROUPS; g++) begin
-      op_tap_q[g] <= issue_tap[g];
-      if (issue_tap[g] < TAP_IDX_W'(FIR_TAPS)) begin
-        op_coef_q[g] <= $signed(coef_q[cur_bank_q][issue_tap[g]]);
-      end else begin
-        op_coef_q[g] <= '0;
-      end
       for (int job = 0; job < JOBS; job++) begin
-        if (cur_first_q || issue_tap[g] >= TAP_IDX_W'(FIR_TAPS - 1)) begin
-          op_acc_q[g][job] <= '0;
+        op_coef_q[g][job] <= $signed(coef[cur_bank_q][{step_q, 1'(g)}]);
+        op_data_q[g][job] <= $signed(cur_data_q[job]);
+      end
+    end
+  end
+
+  // Partial sums of the transposed form, s[k] for k = 1 to 30
+  logic signed [ACC_W-1:0] partial_q[JOBS][1:FIR_TAPS-1];
+  logic signed [ACC_W-1:0] partial[JOBS][TAP_SLOTS];
+
+  // Widen to every 5-bit index, s[0] and s[31] read zero
+  always_comb begin
+    for (int job = 0; job < JOBS; job++) begin
+      partial[job][0] = '0;
+      partial[job][TAP_SLOTS-1] = '0;
+      for (int tap = 1; tap < FIR_TAPS; tap++) begin
+        partial[job][tap] = partial_q[job][tap];
+      end
+    end
+  end
+
+  // Limb products, and the partial sum s[k + 1] that tap k adds to
+  // The sample splits into a signed high and an unsigned low half of 9 bits,
+  // the coefficient into halves of 8 bits, so each product is 9 by 8 bits.
+  logic signed [LIMB_PROD_W-1:0] prod_hh_q[GROUPS][JOBS];
+  logic signed [LIMB_PROD_W-1:0] prod_hl_q[GROUPS][JOBS];
+  logic signed [LIMB_PROD_W-1:0] prod_lh_q[GROUPS][JOBS];
+  logic [LIMB_PROD_W-1:0] prod_ll_q[GROUPS][JOBS];
+  logic signed [ACC_W-1:0] acc_q[GROUPS][JOBS];
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int job = 0; job < JOBS; job++) begin
+        prod_hh_q[g][job] <= LIMB_PROD_W'($signed(op_data_q[g][job][FIR_IN_W-1:DATA_LIMB_W])
+            * $signed(op_coef_q[g][job][FIR_COEF_W-1:COEF_LIMB_W]));
+        prod_hl_q[g][job] <= LIMB_PROD_W'($signed(op_data_q[g][job][FIR_IN_W-1:DATA_LIMB_W])
+            * $signed({1'b0, op_coef_q[g][job][COEF_LIMB_W-1:0]}));
+        prod_lh_q[g][job] <= LIMB_PROD_W'($signed({1'b0, op_data_q[g][job][DATA_LIMB_W-1:0]})
+            * $signed(op_coef_q[g][job][FIR_COEF_W-1:COEF_LIMB_W]));
+        prod_ll_q[g][job] <= LIMB_PROD_W'(op_data_q[g][job][DATA_LIMB_W-1:0]
+            * op_coef_q[g][job][COEF_LIMB_W-1:0]);
+        if (op_first_q) begin
+          acc_q[g][job] <= '0;
         end else begin
-          op_acc_q[g][job] <= partial_q[job][issue_tap[g]+1];
+          acc_q[g][job] <= partial[job][{mac_step_q[1], 1'(g)}+1'b1];
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int job = 0; job < JOBS; job++) begin
-      op_data_q[job] <= $signed(cur_data_q[job]);
-    end
-  end
+  // Carry-save sum of the limb products and the partial sum
+  // The high-high and low-low products do not overlap and are joined as
+  // they are. The compression is written as gates so that the carry
+  // propagates only in the two adder stages below.
+  function automatic logic [1:0][ACC_W-1:0] carry_save(input logic [ACC_W-1:0] a,
+                                                       input logic [ACC_W-1:0] b,
+                                                       input logic [ACC_W-1:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
 
-  // Multiply
-  logic [GROUPS-1:0] mul_valid_q;
-  logic [TAP_IDX_W-1:0] mul_tap_q[GROUPS];
-  logic signed [PROD_W-1:0] mul_prod_q[GROUPS][JOBS];
-  logic signed [ACC_W-1:0] mul_acc_q[GROUPS][JOBS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mul_valid_q <= '0;
-    end else begin
-      mul_valid_q <= op_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    mul_tap_q <= op_tap_q;
-    mul_acc_q <= op_acc_q;
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int job = 0; job < JOBS; job++) begin
-        mul_prod_q[g][job] <= op_data_q[job] * op_coef_q[g];
-      end
-    end
-  end
-
-  // Accumulate into the partial sums or the output, the low bits first and
-  // the high part with their carry a cycle later. A pass reads tap k + 1
-  // before it writes it, and the next pass that reads it starts 16 cycles or
-  // more later.
-  logic [LOW_W:0] sum_lo[GROUPS][JOBS];
+  logic [1:0][ACC_W-1:0] csa_prod[GROUPS][JOBS];
+  logic [ACC_W-1:0] csa_sum_q[GROUPS][JOBS];
+  logic [ACC_W-1:0] csa_carry_q[GROUPS][JOBS];
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int job = 0; job < JOBS; job++) begin
-        sum_lo[g][job] = {1'b0, mul_prod_q[g][job][LOW_W-1:0]} + {1'b0, mul_acc_q[g][job][LOW_W-1:0]};
-      end
-    end
-  end
-
-  logic [GROUPS-1:0] wr_valid_q;
-  logic out_take_q;
-  logic [TAP_IDX_W-1:0] wr_tap_q[GROUPS];
-  logic [LOW_W-1:0] wr_lo_q[GROUPS][JOBS];
-  logic [GROUPS-1:0][JOBS-1:0] wr_carry_q;
-  logic signed [PROD_W-LOW_W-1:0] wr_prod_hi_q[GROUPS][JOBS];
-  logic signed [ACC_W-LOW_W-1:0] wr_acc_hi_q[GROUPS][JOBS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_valid_q <= '0;
-      out_take_q <= 1'b0;
-    end else begin
-      for (int g = 0; g < GROUPS; g++) begin
-        wr_valid_q[g] <= mul_valid_q[g] && mul_tap_q[g] != 0;
-      end
-      out_take_q <= mul_valid_q[0] && mul_tap_q[0] == 0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    wr_tap_q <= mul_tap_q;
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int job = 0; job < JOBS; job++) begin
-        wr_lo_q[g][job]      <= sum_lo[g][job][LOW_W-1:0];
-        wr_carry_q[g][job]   <= sum_lo[g][job][LOW_W];
-        wr_prod_hi_q[g][job] <= mul_prod_q[g][job][PROD_W-1:LOW_W];
-        wr_acc_hi_q[g][job]  <= mul_acc_q[g][job][ACC_W-1:LOW_W];
-      end
-    end
-  end
-
-  logic signed [ACC_W-1:0] sum[GROUPS][JOBS];
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      for (int job = 0; job < JOBS; job++) begin
-        sum[g][job][ACC_W-1:LOW_W] = wr_acc_hi_q[g][job] + (ACC_W - LOW_W)'(wr_prod_hi_q[g][job])
-            + (ACC_W - LOW_W)'({1'b0, wr_carry_q[g][job]});
-        sum[g][job][LOW_W-1:0] = wr_lo_q[g][job];
+        csa_prod[g][job] = carry_save(ACC_W'($signed({prod_hh_q[g][job], prod_ll_q[g][job]})),
+                                      ACC_W'(prod_hl_q[g][job]) <<< DATA_LIMB_W,
+                                      ACC_W'(prod_lh_q[g][job]) <<< COEF_LIMB_W);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < GROUPS; g++) begin
-      if (wr_valid_q[g]) begin
+      for (int job = 0; job < JOBS; job++) begin
+        {csa_carry_q[g][job], csa_sum_q[g][job]} <= carry_save(csa_prod[g][job][0], csa_prod[g][job][1],
+                                                               acc_q[g][job]);
+      end
+    end
+  end
+
+  // Carry-propagate add, the low half first and the high half with its
+  // carry a cycle later
+  logic [LOW_W-1:0] add_low_q[GROUPS][JOBS];
+  logic [GROUPS-1:0][JOBS-1:0] add_carry_q;
+  logic [ACC_W-LOW_W-1:0] add_sum_high_q[GROUPS][JOBS];
+  logic [ACC_W-LOW_W-1:0] add_carry_high_q[GROUPS][JOBS];
+  logic signed [ACC_W-1:0] sum_q[GROUPS][JOBS];
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int job = 0; job < JOBS; job++) begin
+        {add_carry_q[g][job], add_low_q[g][job]} <=
+            {1'b0, csa_sum_q[g][job][LOW_W-1:0]} + {1'b0, csa_carry_q[g][job][LOW_W-1:0]};
+        add_sum_high_q[g][job] <= csa_sum_q[g][job][ACC_W-1:LOW_W];
+        add_carry_high_q[g][job] <= csa_carry_q[g][job][ACC_W-1:LOW_W];
+        sum_q[g][job] <= {add_sum_high_q[g][job] + add_carry_high_q[g][job]
+            + (ACC_W - LOW_W)'(add_carry_q[g][job]), add_low_q[g][job]};
+      end
+    end
+  end
+
+  // Write the partial sums
+  // A pass reads s[k + 1] one cycle after it issues tap k and writes s[k]
+  // six cycles after, so it reads every partial sum before it writes it,
+  // and the next pass that reads it starts 16 cycles or more later.
+  always_ff @(posedge clk) begin
+    for (int tap = 1; tap < FIR_TAPS; tap++) begin
+      if (mac_valid_q[MAC_STAGES][tap%GROUPS] && mac_step_q[MAC_STAGES] == STEP_W'(tap / GROUPS)) begin
         for (int job = 0; job < JOBS; job++) begin
-          partial_q[job][wr_tap_q[g]] <= sum[g][job];
+          partial_q[job][tap] <= sum_q[tap%GROUPS][job];
         end
       end
     end
@@ -309,9 +339,9 @@ module kdb_fir
   // Output pipeline, started by step 0 of every pass
   logic [OUT_STAGES:1] out_valid_q;
   side_t [OUT_STAGES:1] out_side_q;
-  logic out_issue;
+  logic out_take;
 
-  assign out_issue = busy_q && step_q == 0;
+  assign out_take = mac_valid_q[MAC_STAGES][0] && mac_step_q[MAC_STAGES] == 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,7 +353,6 @@ module kdb_fir
     end
   end
 
-  logic signed [ACC_W-1:0] out_sum_q[JOBS];
   logic signed [ACC_W-1:0] out_round_q[JOBS];
   logic signed [SCALED_W-1:0] out_scaled[JOBS];
   logic signed [IQ_W-1:0] out_q[JOBS];
@@ -337,10 +366,10 @@ module kdb_fir
     end
   end
 
+  // Round half up, then saturate
   always_ff @(posedge clk) begin
     for (int job = 0; job < JOBS; job++) begin
-      out_sum_q[job]   <= out_take_q ? sum[0][job] : '0;
-      out_round_q[job] <= out_sum_q[job] + (ACC_W'(1) <<< (OUT_SHIFT - 1));
+      out_round_q[job] <= (out_take ? sum_q[0][job] : '0) + OUT_HALF;
       if (out_scaled[job] > SCALED_MAX) begin
         out_q[job] <= OUT_MAX;
       end else if (out_scaled[job] < SCALED_MIN) begin
