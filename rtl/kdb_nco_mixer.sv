@@ -23,14 +23,16 @@ module kdb_nco_mixer
     output logic                     sat_o
 );
 
-  localparam int STAGES = 6;
+  localparam int STAGES = 8;
+  localparam int RAILS = 2;
   localparam int X_LOW_W = MIX_W / 2;
-  localparam int X_HIGH_W = MIX_W - X_LOW_W;
-  localparam int PART_W = X_HIGH_W + SINE_W + 1;
+  localparam int W_LOW_W = SINE_W / 2;
+  localparam int LIMB_PROD_W = X_LOW_W + W_LOW_W;
   localparam int ROUND_W = SUM_W + 1;
   localparam int QUARTER_W = NCO_IDX_W - 2;
   localparam int PROD_W = MIX_W + SINE_W;
   localparam int MIX_SHIFT = 15;
+  localparam int SUM_LOW_W = MIX_SHIFT + 2;
   localparam logic signed [MIX_W-1:0] MIX_MAX = {1'b0, {(MIX_W - 1) {1'b1}}};
   localparam logic signed [MIX_W-1:0] MIX_MIN = {1'b1, {(MIX_W - 1) {1'b0}}};
 
@@ -48,28 +50,42 @@ module kdb_nco_mixer
     end
   end
 
-  // Phase per beam
-  // The phase is an angle modulo 2^32, so the add wraps by design.
+  // Stage 1: input registers, phase of this output
   logic [MAX_BEAMS-1:0][NCO_W-1:0] phase_q;
-  logic [NCO_W-1:0] theta;
+  logic [NCO_W-1:0] theta_q;
+  logic [NCO_W-1:0] inc_q;
+  logic [BEAM_W-1:0] beam_q;
+  logic signed [SUM_W-1:0] sum_q;
+  logic active_q;
+  logic [3:0] gain_shift_q;
 
-  assign theta = first_i ? nco_phase_i : phase_q[beam_i];
+  always_ff @(posedge clk) begin
+    theta_q      <= first_i ? nco_phase_i : phase_q[beam_i];
+    inc_q        <= nco_inc_i;
+    beam_q       <= beam_i;
+    sum_q        <= $signed(sum_i);
+    active_q     <= active_i;
+    gain_shift_q <= gain_shift_i;
+  end
 
+  // Stage 2: next phase, gain rounding and table index
+  // The phase is an angle modulo 2^32, so the add wraps by design. A beam's
+  // phase is written a cycle after it is read, which is safe because the
+  // same beam never comes in consecutive cycles (a_beam_spacing).
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
-    end else if (valid_i) begin
-      phase_q[beam_i] <= theta + nco_inc_i;
+    end else if (valid_q[1]) begin
+      phase_q[beam_q] <= theta_q + inc_q;
     end
   end
 
-  // Stage 1: gain rounding and table index
   logic signed [  ROUND_W-1:0] gain_half;
   logic signed [  ROUND_W-1:0] rounded_q;
   logic        [          3:0] shift_q;
   logic        [NCO_IDX_W-1:0] index_q;
 
-  assign gain_half = (gain_shift_i == 0) ? '0 : ROUND_W'(1) <<< (gain_shift_i - 1);
+  assign gain_half = (gain_shift_q == 0) ? '0 : ROUND_W'(1) <<< (gain_shift_q - 1);
 
   // Round the phase to the table index, whose low bits only carry into the rounding
   // verilator lint_off UNUSEDSIGNAL
@@ -77,16 +93,16 @@ module kdb_nco_mixer
   // verilator lint_on UNUSEDSIGNAL
   logic [NCO_IDX_W-1:0] index_next;
 
-  assign theta_rounded = theta + NCO_W'(1 << (NCO_W - NCO_IDX_W - 1));
+  assign theta_rounded = theta_q + NCO_W'(1 << (NCO_W - NCO_IDX_W - 1));
   assign index_next    = theta_rounded[NCO_W-1-:NCO_IDX_W];
 
   always_ff @(posedge clk) begin
-    rounded_q <= active_i ? ROUND_W'($signed(sum_i)) + gain_half : '0;
-    shift_q   <= gain_shift_i;
+    rounded_q <= active_q ? ROUND_W'(sum_q) + gain_half : '0;
+    shift_q   <= gain_shift_q;
     index_q   <= index_next;
   end
 
-  // Stage 2: gain shift with saturation, table lookup
+  // Stage 3: gain shift with saturation, table lookup
   logic signed [ROUND_W-1:0] shifted;
   logic signed [MIX_W-1:0] x_q;
   logic gain_sat_q;
@@ -134,74 +150,110 @@ module kdb_nco_mixer
     cos_neg_q   <= quadrant[1] ^ quadrant[0];
   end
 
-  // Stage 3: signed sine and cosine
-  logic signed [SINE_W-1:0] sin_q;
-  logic signed [SINE_W-1:0] cos_q;
-  logic signed [MIX_W-1:0] x_d_q;
-  logic gain_sat_d_q;
+  // Stage 4: rail weights, the cosine for I and the negated sine for Q
+  // Keep one sample register for each rail, or synthesis joins them.
+  (* keep *) logic signed [MIX_W-1:0] x_d_q[RAILS];
+  logic signed [SINE_W-1:0] weight_q[RAILS];
+  logic [STAGES-1:4] gain_sat_d_q;
 
   always_ff @(posedge clk) begin
-    sin_q        <= sin_neg_q ? -$signed(sin_entry_q) : $signed(sin_entry_q);
-    cos_q        <= cos_neg_q ? -$signed(cos_entry_q) : $signed(cos_entry_q);
-    x_d_q        <= x_q;
-    gain_sat_d_q <= gain_sat_q;
+    weight_q[0] <= cos_neg_q ? -$signed(cos_entry_q) : $signed(cos_entry_q);
+    weight_q[1] <= sin_neg_q ? $signed(sin_entry_q) : -$signed(sin_entry_q);
+    for (int rail = 0; rail < RAILS; rail++) begin
+      x_d_q[rail] <= x_q;
+    end
+    gain_sat_d_q <= {gain_sat_d_q[STAGES-2:4], gain_sat_q};
   end
 
-  // Stage 4: partial products of the sample halves
-  // Split the 18-bit sample so that each product fits one stage at the clock
-  logic signed [X_HIGH_W-1:0] x_high;
-  logic signed [X_LOW_W:0] x_low;
-  logic signed [PART_W-1:0] part_i_high_q;
-  logic signed [PART_W-1:0] part_i_low_q;
-  logic signed [PART_W-1:0] part_q_high_q;
-  logic signed [PART_W-1:0] part_q_low_q;
-  logic gain_sat_m_q;
-
-  assign x_high = x_d_q[MIX_W-1-:X_HIGH_W];
-  assign x_low  = {1'b0, x_d_q[X_LOW_W-1:0]};
+  // Stage 5: limb products
+  // The sample splits into a signed high and an unsigned low half of 9 bits,
+  // the weight into halves of 8 bits, so each product is 9 by 8 bits.
+  logic signed [LIMB_PROD_W-1:0] prod_hh_q[RAILS];
+  logic signed [LIMB_PROD_W-1:0] prod_hl_q[RAILS];
+  logic signed [LIMB_PROD_W-1:0] prod_lh_q[RAILS];
+  logic [LIMB_PROD_W-1:0] prod_ll_q[RAILS];
 
   always_ff @(posedge clk) begin
-    part_i_high_q <= PART_W'(x_high * cos_q);
-    part_i_low_q  <= PART_W'(x_low * cos_q);
-    part_q_high_q <= PART_W'(x_high * sin_q);
-    part_q_low_q  <= PART_W'(x_low * sin_q);
-    gain_sat_m_q  <= gain_sat_d_q;
+    for (int rail = 0; rail < RAILS; rail++) begin
+      prod_hh_q[rail] <= LIMB_PROD_W'($signed(x_d_q[rail][MIX_W-1:X_LOW_W])
+          * $signed(weight_q[rail][SINE_W-1:W_LOW_W]));
+      prod_hl_q[rail] <= LIMB_PROD_W'($signed(x_d_q[rail][MIX_W-1:X_LOW_W])
+          * $signed({1'b0, weight_q[rail][W_LOW_W-1:0]}));
+      prod_lh_q[rail] <= LIMB_PROD_W'($signed({1'b0, x_d_q[rail][X_LOW_W-1:0]})
+          * $signed(weight_q[rail][SINE_W-1:W_LOW_W]));
+      prod_ll_q[rail] <= LIMB_PROD_W'(x_d_q[rail][X_LOW_W-1:0] * weight_q[rail][W_LOW_W-1:0]);
+    end
   end
 
-  // Stage 5: products
-  logic signed [PROD_W-1:0] prod_i_q;
-  logic signed [PROD_W-1:0] prod_q_q;
-  logic gain_sat_p_q;
+  // Stage 6: carry-save sum of the limb products and the rounding half
+  // The high-high and low-low products do not overlap and are joined as
+  // they are. The compression is written as gates so that the carry
+  // propagates only in the two adder stages below.
+  localparam logic [PROD_W:0] MIX_HALF = (PROD_W + 1)'(1) << (MIX_SHIFT - 1);
+
+  function automatic logic [1:0][PROD_W:0] carry_save(input logic [PROD_W:0] a, input logic [PROD_W:0] b,
+                                                      input logic [PROD_W:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  logic [1:0][PROD_W:0] csa_prod[RAILS];
+  logic [PROD_W:0] csa_sum_q[RAILS];
+  logic [PROD_W:0] csa_carry_q[RAILS];
+
+  always_comb begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      csa_prod[rail] = carry_save((PROD_W + 1)'($signed({prod_hh_q[rail], prod_ll_q[rail]})),
+                                  (PROD_W + 1)'(prod_hl_q[rail]) <<< X_LOW_W,
+                                  (PROD_W + 1)'(prod_lh_q[rail]) <<< W_LOW_W);
+    end
+  end
 
   always_ff @(posedge clk) begin
-    prod_i_q     <= (PROD_W'(part_i_high_q) <<< X_LOW_W) + PROD_W'(part_i_low_q);
-    prod_q_q     <= (PROD_W'(part_q_high_q) <<< X_LOW_W) + PROD_W'(part_q_low_q);
-    gain_sat_p_q <= gain_sat_m_q;
+    for (int rail = 0; rail < RAILS; rail++) begin
+      {csa_carry_q[rail], csa_sum_q[rail]} <= carry_save(csa_prod[rail][0], csa_prod[rail][1], MIX_HALF);
+    end
   end
 
-  // Stage 6: round half up and narrow, Q takes the negated product
+  // Stage 7: low bits of the rounded product and their carry
+  logic [SUM_LOW_W-1:0] low_q[RAILS];
+  logic [RAILS-1:0] low_carry_q;
+  logic [PROD_W-SUM_LOW_W:0] high_sum_q[RAILS];
+  logic [PROD_W-SUM_LOW_W:0] high_carry_q[RAILS];
+
+  always_ff @(posedge clk) begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      {low_carry_q[rail], low_q[rail]} <= {1'b0, csa_sum_q[rail][SUM_LOW_W-1:0]}
+          + {1'b0, csa_carry_q[rail][SUM_LOW_W-1:0]};
+      high_sum_q[rail] <= csa_sum_q[rail][PROD_W:SUM_LOW_W];
+      high_carry_q[rail] <= csa_carry_q[rail][PROD_W:SUM_LOW_W];
+    end
+  end
+
+  // Stage 8: high bits, then narrow
   // An 18-bit sample times a table value of at most 32,767 in magnitude,
-  // shifted by 15, always fits 18 bits, so the saturation is an identity.
-  localparam logic signed [PROD_W:0] MIX_HALF = (PROD_W + 1)'(1) <<< (MIX_SHIFT - 1);
+  // shifted by 15, always fits 18 bits, so the result needs no saturation.
   // The low bits only carry into the rounding, the top bits feed an assertion
   // verilator lint_off UNUSEDSIGNAL
-  logic signed [PROD_W:0] round_i;
-  logic signed [PROD_W:0] round_q;
+  logic signed [PROD_W:0] rounded[RAILS];
   // verilator lint_on UNUSEDSIGNAL
 
-  assign round_i = (PROD_W + 1)'(prod_i_q) + MIX_HALF;
-  assign round_q = MIX_HALF - (PROD_W + 1)'(prod_q_q);
+  always_comb begin
+    for (int rail = 0; rail < RAILS; rail++) begin
+      rounded[rail] = {high_sum_q[rail] + high_carry_q[rail] + (PROD_W - SUM_LOW_W + 1)'(low_carry_q[rail]),
+                       low_q[rail]};
+    end
+  end
 
   always_ff @(posedge clk) begin
-    i_o <= round_i[MIX_SHIFT+:MIX_W];
-    q_o <= round_q[MIX_SHIFT+:MIX_W];
+    i_o <= rounded[0][MIX_SHIFT+:MIX_W];
+    q_o <= rounded[1][MIX_SHIFT+:MIX_W];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sat_o <= 1'b0;
     end else begin
-      sat_o <= valid_q[STAGES-1] && gain_sat_p_q;
+      sat_o <= valid_q[STAGES-1] && gain_sat_d_q[STAGES-1];
     end
   end
 
@@ -212,9 +264,13 @@ module kdb_nco_mixer
   a_mix_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[STAGES-1] |->
-      round_i[PROD_W:MIX_SHIFT+MIX_W-1] == {(PROD_W - MIX_SHIFT - MIX_W + 2) {round_i[PROD_W]}}
-      && round_q[PROD_W:MIX_SHIFT+MIX_W-1] == {(PROD_W - MIX_SHIFT - MIX_W + 2) {round_q[PROD_W]}})
+      rounded[0][PROD_W:MIX_SHIFT+MIX_W-1] == {(PROD_W - MIX_SHIFT - MIX_W + 2) {rounded[0][PROD_W]}}
+      && rounded[1][PROD_W:MIX_SHIFT+MIX_W-1] == {(PROD_W - MIX_SHIFT - MIX_W + 2) {rounded[1][PROD_W]}})
   else $error("mixer output exceeds its width");
+
+  a_beam_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_i && valid_q[1] |-> beam_i != beam_q)
+  else $error("NCO phase of one beam updated in consecutive cycles");
 
   a_quiet_out :
   assert property (@(posedge clk) disable iff (!rst_n) !valid_o |-> !sat_o)
