@@ -110,9 +110,14 @@ Events
 FIR schedule
 ------------
 
-The FIR is in transposed form with 16 multipliers. Each decimation instant
-gets a pass of 16 steps that adds the new input times every coefficient into
-the partial sums of the four beams and both rails. A line's last instant can
+The FIR is in transposed form with 16 multiply-accumulate lanes. Each
+decimation instant gets a pass of 16 steps that adds the new input times
+every coefficient into the partial sums of the four beams and both rails.
+A lane forms its product from four registered 9-by-8-bit limb products,
+adds them to the partial sum in carry-save form and resolves the carry in
+two stages, so a pass reads each partial sum one cycle after it issues the
+tap and writes the new one six cycles after. That is well inside the 16
+cycles before the next pass reads it. A line's last instant can
 follow the previous instant by one period (R = 2, k = 8, odd depth), so the
 last instant and a dropped line's turn take a one-step pass that only
 produces the output, and never delays the next line.
