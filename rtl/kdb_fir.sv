@@ -32,6 +32,11 @@ module kdb_fir
   localparam int DATA_LIMB_W = FIR_IN_W / 2;
   localparam int COEF_LIMB_W = FIR_COEF_W / 2;
   localparam int LIMB_PROD_W = DATA_LIMB_W + COEF_LIMB_W;
+  localparam int LIMB_PRODUCTS = 4;
+  localparam int HH = 0;
+  localparam int HL = 1;
+  localparam int LH = 2;
+  localparam int LL = 3;
   localparam int PROD_W = FIR_IN_W + FIR_COEF_W;
   localparam int ACC_W = PROD_W + 4;
   localparam int LOW_W = ACC_W / 2;
@@ -209,17 +214,27 @@ module kdb_fir
     op_first_q <= cur_first_q;
   end
 
-  // Operands, one register pair for each multiplier
+  // Operands, one register pair for each limb product
   // Keep every copy, or synthesis joins the equal registers and the sample
   // line and coefficient fan out to all multipliers again.
-  (* keep *) logic signed [FIR_COEF_W-1:0] op_coef_q[GROUPS][JOBS];
-  (* keep *) logic signed [FIR_IN_W-1:0] op_data_q[GROUPS][JOBS];
+  (* keep *) logic [DATA_LIMB_W-1:0] op_data_q[GROUPS][JOBS][LIMB_PRODUCTS];
+  (* keep *) logic [COEF_LIMB_W-1:0] op_coef_q[GROUPS][JOBS][LIMB_PRODUCTS];
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int job = 0; job < JOBS; job++) begin
-        op_coef_q[g][job] <= $signed(coef[cur_bank_q][{step_q, 1'(g)}]);
-        op_data_q[g][job] <= $signed(cur_data_q[job]);
+        for (int limb = 0; limb < LIMB_PRODUCTS; limb++) begin
+          if (limb == HH || limb == HL) begin
+            op_data_q[g][job][limb] <= cur_data_q[job][FIR_IN_W-1:DATA_LIMB_W];
+          end else begin
+            op_data_q[g][job][limb] <= cur_data_q[job][DATA_LIMB_W-1:0];
+          end
+          if (limb == HH || limb == LH) begin
+            op_coef_q[g][job][limb] <= coef[cur_bank_q][{step_q, 1'(g)}][FIR_COEF_W-1:COEF_LIMB_W];
+          end else begin
+            op_coef_q[g][job][limb] <= coef[cur_bank_q][{step_q, 1'(g)}][COEF_LIMB_W-1:0];
+          end
+        end
       end
     end
   end
@@ -251,14 +266,12 @@ module kdb_fir
   always_ff @(posedge clk) begin
     for (int g = 0; g < GROUPS; g++) begin
       for (int job = 0; job < JOBS; job++) begin
-        prod_hh_q[g][job] <= LIMB_PROD_W'($signed(op_data_q[g][job][FIR_IN_W-1:DATA_LIMB_W])
-            * $signed(op_coef_q[g][job][FIR_COEF_W-1:COEF_LIMB_W]));
-        prod_hl_q[g][job] <= LIMB_PROD_W'($signed(op_data_q[g][job][FIR_IN_W-1:DATA_LIMB_W])
-            * $signed({1'b0, op_coef_q[g][job][COEF_LIMB_W-1:0]}));
-        prod_lh_q[g][job] <= LIMB_PROD_W'($signed({1'b0, op_data_q[g][job][DATA_LIMB_W-1:0]})
-            * $signed(op_coef_q[g][job][FIR_COEF_W-1:COEF_LIMB_W]));
-        prod_ll_q[g][job] <= LIMB_PROD_W'(op_data_q[g][job][DATA_LIMB_W-1:0]
-            * op_coef_q[g][job][COEF_LIMB_W-1:0]);
+        prod_hh_q[g][job] <= LIMB_PROD_W'($signed(op_data_q[g][job][HH]) * $signed(op_coef_q[g][job][HH]));
+        prod_hl_q[g][job] <= LIMB_PROD_W'($signed(op_data_q[g][job][HL])
+            * $signed({1'b0, op_coef_q[g][job][HL]}));
+        prod_lh_q[g][job] <= LIMB_PROD_W'($signed({1'b0, op_data_q[g][job][LH]})
+            * $signed(op_coef_q[g][job][LH]));
+        prod_ll_q[g][job] <= LIMB_PROD_W'(op_data_q[g][job][LL] * op_coef_q[g][job][LL]);
         if (op_first_q) begin
           acc_q[g][job] <= '0;
         end else begin
