@@ -28,6 +28,11 @@ module kdb_nco_mixer
   localparam int X_LOW_W = MIX_W / 2;
   localparam int W_LOW_W = SINE_W / 2;
   localparam int LIMB_PROD_W = X_LOW_W + W_LOW_W;
+  localparam int LIMB_PRODUCTS = 4;
+  localparam int HH = 0;
+  localparam int HL = 1;
+  localparam int LH = 2;
+  localparam int LL = 3;
   localparam int ROUND_W = SUM_W + 1;
   localparam int QUARTER_W = NCO_IDX_W - 2;
   localparam int PROD_W = MIX_W + SINE_W;
@@ -150,17 +155,31 @@ module kdb_nco_mixer
     cos_neg_q   <= quadrant[1] ^ quadrant[0];
   end
 
-  // Stage 4: rail weights, the cosine for I and the negated sine for Q
-  // Keep one sample register for each rail, or synthesis joins them.
-  (* keep *) logic signed [MIX_W-1:0] x_d_q[RAILS];
-  logic signed [SINE_W-1:0] weight_q[RAILS];
+  // Stage 4: rail weights, the cosine for I and the negated sine for Q, and
+  // one register pair for each limb product
+  // Keep every copy, or synthesis joins the equal registers.
+  logic signed [SINE_W-1:0] weight[RAILS];
+  (* keep *) logic [X_LOW_W-1:0] x_limb_q[RAILS][LIMB_PRODUCTS];
+  (* keep *) logic [W_LOW_W-1:0] weight_limb_q[RAILS][LIMB_PRODUCTS];
   logic [STAGES-1:4] gain_sat_d_q;
 
+  assign weight[0] = cos_neg_q ? -$signed(cos_entry_q) : $signed(cos_entry_q);
+  assign weight[1] = sin_neg_q ? $signed(sin_entry_q) : -$signed(sin_entry_q);
+
   always_ff @(posedge clk) begin
-    weight_q[0] <= cos_neg_q ? -$signed(cos_entry_q) : $signed(cos_entry_q);
-    weight_q[1] <= sin_neg_q ? $signed(sin_entry_q) : -$signed(sin_entry_q);
     for (int rail = 0; rail < RAILS; rail++) begin
-      x_d_q[rail] <= x_q;
+      for (int limb = 0; limb < LIMB_PRODUCTS; limb++) begin
+        if (limb == HH || limb == HL) begin
+          x_limb_q[rail][limb] <= x_q[MIX_W-1:X_LOW_W];
+        end else begin
+          x_limb_q[rail][limb] <= x_q[X_LOW_W-1:0];
+        end
+        if (limb == HH || limb == LH) begin
+          weight_limb_q[rail][limb] <= weight[rail][SINE_W-1:W_LOW_W];
+        end else begin
+          weight_limb_q[rail][limb] <= weight[rail][W_LOW_W-1:0];
+        end
+      end
     end
     gain_sat_d_q <= {gain_sat_d_q[STAGES-2:4], gain_sat_q};
   end
@@ -175,13 +194,10 @@ module kdb_nco_mixer
 
   always_ff @(posedge clk) begin
     for (int rail = 0; rail < RAILS; rail++) begin
-      prod_hh_q[rail] <= LIMB_PROD_W'($signed(x_d_q[rail][MIX_W-1:X_LOW_W])
-          * $signed(weight_q[rail][SINE_W-1:W_LOW_W]));
-      prod_hl_q[rail] <= LIMB_PROD_W'($signed(x_d_q[rail][MIX_W-1:X_LOW_W])
-          * $signed({1'b0, weight_q[rail][W_LOW_W-1:0]}));
-      prod_lh_q[rail] <= LIMB_PROD_W'($signed({1'b0, x_d_q[rail][X_LOW_W-1:0]})
-          * $signed(weight_q[rail][SINE_W-1:W_LOW_W]));
-      prod_ll_q[rail] <= LIMB_PROD_W'(x_d_q[rail][X_LOW_W-1:0] * weight_q[rail][W_LOW_W-1:0]);
+      prod_hh_q[rail] <= LIMB_PROD_W'($signed(x_limb_q[rail][HH]) * $signed(weight_limb_q[rail][HH]));
+      prod_hl_q[rail] <= LIMB_PROD_W'($signed(x_limb_q[rail][HL]) * $signed({1'b0, weight_limb_q[rail][HL]}));
+      prod_lh_q[rail] <= LIMB_PROD_W'($signed({1'b0, x_limb_q[rail][LH]}) * $signed(weight_limb_q[rail][LH]));
+      prod_ll_q[rail] <= LIMB_PROD_W'(x_limb_q[rail][LL] * weight_limb_q[rail][LL]);
     end
   end
 
