@@ -86,8 +86,8 @@ module kdb_cic
   // Each stage reads its history one cycle ahead, into a register that holds
   // zero for a restart. Strobes of one beam are never in consecutive cycles
   // (a_beam_spacing), so the entry read was not written in between.
-  // From the second integrator on, every value is split into low bits and a
-  // high part that follows one stage later with the carry or borrow.
+  // Every value is split into low bits and a high part that follows one
+  // stage later with the carry or borrow.
   for (genvar ch = 0; ch < CHANNELS; ch++) begin : g_chan
     logic signed [CIC_IN_W-1:0] x_q;
 
@@ -96,25 +96,30 @@ module kdb_cic
     end
 
     // Integrators, restarted by the line's first sample
-    logic signed [   W1-1:0] y1_q         [MAX_BEAMS];
+    logic        [LOW_W-1:0] y1_lo_q      [MAX_BEAMS];
+    logic signed [HI1_W-1:0] y1_hi_q      [MAX_BEAMS];
     logic        [LOW_W-1:0] y2_lo_q      [MAX_BEAMS];
     logic signed [HI2_W-1:0] y2_hi_q      [MAX_BEAMS];
     logic        [LOW_W-1:0] y3_lo_q      [MAX_BEAMS];
     logic signed [HI3_W-1:0] y3_hi_q      [MAX_BEAMS];
-    logic signed [   W1-1:0] y1_hist_q;
+    logic        [LOW_W-1:0] y1_lo_hist_q;
+    logic signed [HI1_W-1:0] y1_hi_hist_q;
     logic        [LOW_W-1:0] y2_lo_hist_q;
     logic signed [HI2_W-1:0] y2_hi_hist_q;
     logic        [LOW_W-1:0] y3_lo_hist_q;
     logic signed [HI3_W-1:0] y3_hi_hist_q;
     // The extra bit of each high sum feeds only the no-wrap assertions
     // verilator lint_off UNUSEDSIGNAL
-    logic signed [     W1:0] y1_sum;
+    logic signed [  HI1_W:0] y1_hi_sum;
     logic signed [  HI2_W:0] y2_hi_sum;
     logic signed [  HI3_W:0] y3_hi_sum;
     // verilator lint_on UNUSEDSIGNAL
+    logic        [  LOW_W:0] y1_lo_sum;
     logic        [  LOW_W:0] y2_lo_sum;
     logic        [  LOW_W:0] y3_lo_sum;
-    logic signed [   W1-1:0] y1_p;
+    logic        [LOW_W-1:0] y1_lo_p;
+    logic                    y1_carry_p;
+    logic                    x_neg_p;
     logic signed [HI1_W-1:0] y1_hi_p;
     logic        [LOW_W-1:0] y2_lo_p;
     logic                    y2_carry_p;
@@ -123,8 +128,10 @@ module kdb_cic
     logic                    y3_carry_p;
     logic signed [HI3_W-1:0] y3_hi_p;
 
-    assign y1_sum = (W1 + 1)'(y1_hist_q) + (W1 + 1)'(x_q);
-    assign y2_lo_sum = {1'b0, y2_lo_hist_q} + {1'b0, y1_p[LOW_W-1:0]};
+    assign y1_lo_sum = {1'b0, y1_lo_hist_q} + {1'b0, LOW_W'(x_q)};
+    assign y1_hi_sum = (HI1_W + 1)'(y1_hi_hist_q) - (HI1_W + 1)'(x_neg_p)
+        + (HI1_W + 1)'({1'b0, y1_carry_p});
+    assign y2_lo_sum = {1'b0, y2_lo_hist_q} + {1'b0, y1_lo_p};
     assign y2_hi_sum = (HI2_W + 1)'(y2_hi_hist_q) + (HI2_W + 1)'(y1_hi_p)
         + (HI2_W + 1)'({1'b0, y2_carry_p});
     assign y3_lo_sum = {1'b0, y3_lo_hist_q} + {1'b0, y2_lo_p};
@@ -132,13 +139,16 @@ module kdb_cic
         + (HI3_W + 1)'({1'b0, y3_carry_p});
 
     always_ff @(posedge clk) begin
-      y1_hist_q    <= first_i ? '0 : y1_q[beam_i];
+      y1_lo_hist_q <= first_i ? '0 : y1_lo_q[beam_i];
+      y1_hi_hist_q <= first_q[1] ? '0 : y1_hi_q[beam_q[1]];
       y2_lo_hist_q <= first_q[1] ? '0 : y2_lo_q[beam_q[1]];
       y2_hi_hist_q <= first_q[2] ? '0 : y2_hi_q[beam_q[2]];
       y3_lo_hist_q <= first_q[2] ? '0 : y3_lo_q[beam_q[2]];
       y3_hi_hist_q <= first_q[3] ? '0 : y3_hi_q[beam_q[3]];
-      y1_p         <= y1_sum[W1-1:0];
-      y1_hi_p      <= y1_p[W1-1:LOW_W];
+      y1_lo_p      <= y1_lo_sum[LOW_W-1:0];
+      y1_carry_p   <= y1_lo_sum[LOW_W];
+      x_neg_p      <= x_q[CIC_IN_W-1];
+      y1_hi_p      <= y1_hi_sum[HI1_W-1:0];
       y2_lo_p      <= y2_lo_sum[LOW_W-1:0];
       y2_carry_p   <= y2_lo_sum[LOW_W];
       y2_hi_p      <= y2_hi_sum[HI2_W-1:0];
@@ -146,9 +156,10 @@ module kdb_cic
       y3_carry_p   <= y3_lo_sum[LOW_W];
       y3_hi_p      <= y3_hi_sum[HI3_W-1:0];
       if (update_int[1]) begin
-        y1_q[beam_q[1]] <= y1_sum[W1-1:0];
+        y1_lo_q[beam_q[1]] <= y1_lo_sum[LOW_W-1:0];
       end
       if (update_int[2]) begin
+        y1_hi_q[beam_q[2]] <= y1_hi_sum[HI1_W-1:0];
         y2_lo_q[beam_q[2]] <= y2_lo_sum[LOW_W-1:0];
       end
       if (update_int[3]) begin
@@ -261,7 +272,7 @@ module kdb_cic
 `ifndef SYNTHESIS
     // Integrators are sized for the longest line and must never wrap
     a_y1_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) update_int[1] |-> y1_sum[W1] == y1_sum[W1-1])
+    assert property (@(posedge clk) disable iff (!rst_n) update_int[2] |-> y1_hi_sum[HI1_W] == y1_hi_sum[HI1_W-1])
     else $error("CIC integrator 1 wrapped");
 
     a_y2_no_wrap :
