@@ -14,6 +14,8 @@ from kdb_model import CascadeWord
 
 TAIL = 120
 DEPTH = 256
+# Register stages of one cascade hop, from the specification's Cascade section
+HOP_CYCLES = 3
 FULL_SCALE = 8191
 
 # Every element at the origin: D(n) = 8n, so P(n) = t + 16n and the phase is t mod 16
@@ -180,10 +182,11 @@ async def saturate_cascade(dut):
     first = [beat for beat in env.cascade_monitor.beats if beat[3]]
     lead = None
     if first:
-        lead = first[0][0] - env.enable_cycles[holdoff] - 2
-        env.log.info("own beats %d cycles after the enable, upstream beats %d", lead + 2, lead)
-    env.results.check(lead is not None and lead >= 2, f"upstream lead found ({lead})")
-    if lead is None or lead < 2:
+        lead = first[0][0] - env.enable_cycles[holdoff] - HOP_CYCLES
+        env.log.info("own beats %d cycles after the enable, upstream beats %d", lead + HOP_CYCLES,
+                     lead)
+    env.results.check(lead is not None and lead >= HOP_CYCLES, f"upstream lead found ({lead})")
+    if lead is None or lead < HOP_CYCLES:
         env.results.finish()
         return
 
