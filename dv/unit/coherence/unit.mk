@@ -17,7 +17,8 @@ COH_IDLE_ARGS := --unwritten 2 --tail 32
 
 UNIT_TESTS += test-coherence
 
-# Check the root exhaustively, then the unit against the Python reference
+# Check the root exhaustively and the multiplier at random, then the unit
+# against the Python reference
 .PHONY: test-coherence
 test-coherence:
 	@mkdir -p $(COH_BUILD)
@@ -35,6 +36,11 @@ test-coherence:
 	  rtl/kdb_split_mul.sv rtl/kdb_rsqrt_rom.sv rtl/kdb_rsqrt.sv $(COH_DIR)/tb_rsqrt.sv $(SIM_TOP) tb_rsqrt \
 	  $(SIM_SEED) $(COH_SEED) > $(COH_BUILD)/rsqrt.log 2>&1 || { status=1; extra=$$((extra + 1)); }; \
 	grep -E "checked|passed" $(COH_BUILD)/rsqrt.log || true; \
+	echo "test-coherence: split multiplier in every shape of the unit"; \
+	$(SIM_SV) $(SIM_SV_FLAGS) -G SEED=$(COH_SEED) rtl/kdb_split_mul.sv $(COH_DIR)/tb_split_mul.sv \
+	  $(SIM_TOP) tb_split_mul $(SIM_SEED) $(COH_SEED) > $(COH_BUILD)/split_mul.log 2>&1 \
+	  || { status=1; extra=$$((extra + 1)); }; \
+	grep -E "passed" $(COH_BUILD)/split_mul.log || true; \
 	for run in $(COH_RUNS); do \
 	  name=$${run%%:*}; rest=$${run#*:}; layout=$${rest%%:*}; rest=$${rest#*:}; \
 	  enable=$${rest%%:*}; rest=$${rest#*:}; offset=$${rest%%:*}; idle=$${rest#*:}; \
@@ -50,7 +56,7 @@ test-coherence:
 	    || { status=1; extra=$$((extra + 1)); echo "$$name: simulator reported an error"; }; \
 	  grep -E "checked|passed|rror" $(COH_BUILD)/$$name.log | tail -n 4 || true; \
 	done; \
-	cat $(COH_BUILD)/*.log | awk -v extra=$$extra -v logs=$$(($(words $(COH_RUNS)) + 2)) \
+	cat $(COH_BUILD)/*.log | awk -v extra=$$extra -v logs=$$(($(words $(COH_RUNS)) + 3)) \
 	  '/^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3; n++} \
 	  END {f += extra; if (n != logs) f++; print p + 0 " passed, " f " failed"; exit (f != 0)}' || status=1; \
 	exit $$status
