@@ -15,23 +15,24 @@ module kdb_rsqrt #(
     output side_t           side_o
 );
 
-  localparam int MUL_STAGES = 4;
+  localparam int MUL_STAGES = 5;
+  localparam int EXACT_STAGES = 6;
   localparam int INDEX_SHIFT = 9;
   localparam int C0_W = 24;
   localparam int C1_W = 17;
   localparam int SLOPE_FRAC = 8;
   localparam int Y_W = 24;
   localparam int SQUARE_W = 2 * Y_W;
+  localparam int SCALED_W = M_W + SQUARE_W - 16;
   localparam int RESIDUAL_W = 18;
-  localparam int CORRECTION_W = Y_W + RESIDUAL_W + 1;
-  localparam int GAP_W = 41;
-  localparam int PRODUCT_W = 64;
-  localparam int LOW_SHIFT = 25;
-  localparam int MIDDLE_W = 20;
-  localparam int UPPER_W = PRODUCT_W - LOW_SHIFT - MIDDLE_W;
-  localparam logic [PRODUCT_W:0] TWO_62 = (PRODUCT_W + 1)'(1) << 62;
+  localparam int CORRECTION_W = Y_W + RESIDUAL_W;
+  localparam int GAP_W = M_W + Y_W + 1;
+  localparam int EXACT_W = M_W + SQUARE_W;
+  localparam int PART_W = 22;
+  localparam int TOP_W = EXACT_W - 2 * PART_W;
+  localparam logic [EXACT_W:0] TWO_62 = (EXACT_W + 1)'(1) << 62;
 
-  // Stage of each result, MUL_STAGES being the latency of kdb_split_mul
+  // Stage of each result
   localparam int S_SEED = 3;
   localparam int S_SQUARE = S_SEED + MUL_STAGES;
   localparam int S_SCALED = S_SQUARE + MUL_STAGES;
@@ -39,10 +40,12 @@ module kdb_rsqrt #(
   localparam int S_CORRECTION = S_RESIDUAL + MUL_STAGES;
   localparam int S_Y1 = S_CORRECTION + 1;
   localparam int S_SQUARE1 = S_Y1 + MUL_STAGES;
-  localparam int S_EXACT = S_SQUARE1 + MUL_STAGES;
-  localparam int S_MIDDLE = S_EXACT + 1;
-  localparam int S_PRODUCT = S_MIDDLE + 1;
-  localparam int S_COMPARE = S_PRODUCT + 1;
+  localparam int S_EXACT = S_SQUARE1 + EXACT_STAGES;
+  localparam int S_GAP_START = S_EXACT - MUL_STAGES;
+  localparam int S_LOW = S_EXACT + 1;
+  localparam int S_MIDDLE = S_LOW + 1;
+  localparam int S_HIGH = S_MIDDLE + 1;
+  localparam int S_COMPARE = S_HIGH + 1;
   localparam int STAGES = S_COMPARE + 1;
 
   // Valid and side payload along the stages
@@ -101,7 +104,7 @@ module kdb_rsqrt #(
 
   // Seed, m and the corrected root along the stages that read them
   logic [Y_W-1:0] y0[S_SEED:S_CORRECTION];
-  logic [M_W-1:0] m[S_SEED:S_SQUARE1];
+  logic [M_W-1:0] m [S_SEED:S_GAP_START];
 
   always_ff @(posedge clk) begin
     y0[S_SEED] <= c0_s2 - Y_W'(slope_s2 >> SLOPE_FRAC);
@@ -109,57 +112,62 @@ module kdb_rsqrt #(
     for (int stage = S_SEED + 1; stage <= S_CORRECTION; stage++) begin
       y0[stage] <= y0[stage-1];
     end
-    for (int stage = S_SEED + 1; stage <= S_SQUARE1; stage++) begin
+    for (int stage = S_SEED + 1; stage <= S_GAP_START; stage++) begin
       m[stage] <= m[stage-1];
     end
   end
 
-  // Newton step on the residual 2^62 - m * y0^2. The signed products carry
-  // headroom bits that these unsigned values never reach.
+  // Newton step on the residual 2^62 - m * y0^2
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [2*Y_W+1:0] square_full;
+  logic [SQUARE_W-1:0] square;
+  logic [SCALED_W-1:0] scaled;
   /* verilator lint_on UNUSEDSIGNAL */
 
   kdb_split_mul #(
-      .A_W(Y_W + 1),
-      .B_W(Y_W + 1)
+      .A_W     (Y_W),
+      .B_W     (Y_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .STAGES  (MUL_STAGES)
   ) u_square (
       .clk(clk),
-      .a_i($signed({1'b0, y0[S_SEED]})),
-      .b_i($signed({1'b0, y0[S_SEED]})),
-      .p_o(square_full)
+      .a_i(y0[S_SEED]),
+      .b_i(y0[S_SEED]),
+      .p_o(square)
   );
 
   // The low 16 bits of the square lie below the precision of the Newton step
-  logic signed [M_W+SQUARE_W-16+1:0] scaled_full;
-
   kdb_split_mul #(
-      .A_W(M_W + 1),
-      .B_W(SQUARE_W - 16 + 1)
+      .A_W     (M_W),
+      .B_W     (SQUARE_W - 16),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .STAGES  (MUL_STAGES)
   ) u_scaled (
       .clk(clk),
-      .a_i($signed({1'b0, m[S_SQUARE]})),
-      .b_i($signed({1'b0, square_full[SQUARE_W-1:16]})),
-      .p_o(scaled_full)
+      .a_i(m[S_SQUARE]),
+      .b_i(square[SQUARE_W-1:16]),
+      .p_o(scaled)
   );
 
-  logic signed [          49:0] residual_full;
+  // Bits 33:16 of 2^46 - s are those of -s, the complement of s plus one
+  // where the low 16 bits of s are zero, so no carry runs through them
   logic signed [RESIDUAL_W-1:0] residual;
 
-  assign residual_full = (50'sd1 <<< 46) - 50'(scaled_full);
-
   always_ff @(posedge clk) begin
-    residual <= RESIDUAL_W'(residual_full >>> 16);
+    residual <= ~scaled[RESIDUAL_W+15:16] + RESIDUAL_W'(scaled[15:0] == '0);
   end
 
   logic signed [CORRECTION_W-1:0] correction;
 
   kdb_split_mul #(
-      .A_W(Y_W + 1),
-      .B_W(RESIDUAL_W)
+      .A_W     (Y_W),
+      .B_W     (RESIDUAL_W),
+      .A_SIGNED(1'b0),
+      .STAGES  (MUL_STAGES)
   ) u_correction (
       .clk(clk),
-      .a_i($signed({1'b0, y0[S_RESIDUAL]})),
+      .a_i(y0[S_RESIDUAL]),
       .b_i(residual),
       .p_o(correction)
   );
@@ -173,86 +181,91 @@ module kdb_rsqrt #(
     end
   end
 
-  // Correct by one either way from the exact product m * y1^2
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [  2*Y_W+1:0] square1_full;
-  logic signed [M_W+Y_W+2:0] gap_full;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Exact product m * y1^2, modulo 2^64, and the step m * (2 * y1 + 1) to
+  // m * (y1 + 1)^2
+  logic [SQUARE_W-1:0] square1;
+  logic [ EXACT_W-1:0] exact;
+  logic [   GAP_W-1:0] gap;
 
   kdb_split_mul #(
-      .A_W(Y_W + 1),
-      .B_W(Y_W + 1)
+      .A_W     (Y_W),
+      .B_W     (Y_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .STAGES  (MUL_STAGES)
   ) u_square1 (
       .clk(clk),
-      .a_i($signed({1'b0, y1[S_Y1]})),
-      .b_i($signed({1'b0, y1[S_Y1]})),
-      .p_o(square1_full)
+      .a_i(y1[S_Y1]),
+      .b_i(y1[S_Y1]),
+      .p_o(square1)
   );
 
   kdb_split_mul #(
-      .A_W(M_W + 1),
-      .B_W(Y_W + 2)
+      .A_W     (M_W),
+      .B_W     (SQUARE_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .STAGES  (EXACT_STAGES)
+  ) u_exact (
+      .clk(clk),
+      .a_i(m[S_SQUARE1]),
+      .b_i(square1),
+      .p_o(exact)
+  );
+
+  kdb_split_mul #(
+      .A_W     (M_W),
+      .B_W     (Y_W + 1),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0),
+      .STAGES  (MUL_STAGES)
   ) u_gap (
       .clk(clk),
-      .a_i($signed({1'b0, m[S_Y1]})),
-      .b_i($signed({1'b0, y1[S_Y1], 1'b1})),
-      .p_o(gap_full)
+      .a_i(m[S_GAP_START]),
+      .b_i({y1[S_GAP_START], 1'b1}),
+      .p_o(gap)
   );
 
-  // The sum is taken modulo 2^64, above the top bits of the high part
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [M_W+SQUARE_W-25+1:0] high_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [         M_W+25+1:0] low_full;
-  logic        [          GAP_W-1:0] gap       [S_SQUARE1+1:S_PRODUCT];
-
-  kdb_split_mul #(
-      .A_W(M_W + 1),
-      .B_W(SQUARE_W - 25 + 1)
-  ) u_high (
-      .clk(clk),
-      .a_i($signed({1'b0, m[S_SQUARE1]})),
-      .b_i($signed({1'b0, square1_full[SQUARE_W-1:25]})),
-      .p_o(high_full)
-  );
-
-  kdb_split_mul #(
-      .A_W(M_W + 1),
-      .B_W(25 + 1)
-  ) u_low (
-      .clk(clk),
-      .a_i($signed({1'b0, m[S_SQUARE1]})),
-      .b_i($signed({1'b0, square1_full[24:0]})),
-      .p_o(low_full)
-  );
+  // Add the step to the exact product in three parts and compare both
+  // with 2^62
+  logic [  PART_W:0] low_sum;
+  logic [  PART_W:0] middle_sum;
+  logic [   TOP_W:0] high_sum;
+  logic [EXACT_W-1:PART_W] exact_rest;
+  logic [EXACT_W-1:PART_W*2] exact_top;
+  logic [  GAP_W-1:PART_W] gap_rest;
+  logic [    PART_W-1:0] low_bits   [S_MIDDLE:S_HIGH];
+  logic [    PART_W-1:0] middle_bits;
+  logic                  over_sum   [S_LOW:S_HIGH];
+  logic                  over;
+  logic                  under;
+  logic [       Q_W-1:0] q;
 
   always_ff @(posedge clk) begin
-    gap[S_SQUARE1+1] <= GAP_W'(gap_full);
-    for (int stage = S_SQUARE1 + 2; stage <= S_PRODUCT; stage++) begin
-      gap[stage] <= gap[stage-1];
-    end
-  end
-
-  logic [PRODUCT_W-1:0] product;
-  logic                 over;
-  logic                 under;
-  logic [      Q_W-1:0] q;
-
-  // Add the shifted halves, the middle part first with its carry
-  logic [   MIDDLE_W:0] middle;
-  logic [LOW_SHIFT-1:0] bottom;
-  logic [  UPPER_W-1:0] upper;
-
-  always_ff @(posedge clk) begin
-    middle  <= (MIDDLE_W + 1)'(high_full[MIDDLE_W-1:0]) + (MIDDLE_W + 1)'(low_full[M_W+LOW_SHIFT+1:LOW_SHIFT]);
-    bottom <= low_full[LOW_SHIFT-1:0];
-    upper <= high_full[MIDDLE_W+UPPER_W-1:MIDDLE_W];
-    product <= {upper + UPPER_W'(middle[MIDDLE_W]), middle[MIDDLE_W-1:0], bottom};
+    low_sum      <= (PART_W + 1)'(exact[PART_W-1:0]) + (PART_W + 1)'(gap[PART_W-1:0]);
+    exact_rest   <= exact[EXACT_W-1:PART_W];
+    gap_rest     <= gap[GAP_W-1:PART_W];
+    over_sum[S_LOW] <= {1'b0, exact} > TWO_62;
   end
 
   always_ff @(posedge clk) begin
-    over  <= {1'b0, product} > TWO_62;
-    under <= {1'b0, product} + (PRODUCT_W + 1)'(gap[S_PRODUCT]) <= TWO_62;
+    middle_sum  <= (PART_W + 1)'(exact_rest[PART_W*2-1:PART_W]) + (PART_W + 1)'(gap_rest)
+                 + (PART_W + 1)'(low_sum[PART_W]);
+    exact_top   <= exact_rest[EXACT_W-1:PART_W*2];
+    low_bits[S_MIDDLE] <= low_sum[PART_W-1:0];
+    over_sum[S_MIDDLE] <= over_sum[S_LOW];
+  end
+
+  always_ff @(posedge clk) begin
+    high_sum    <= (TOP_W + 1)'(exact_top) + (TOP_W + 1)'(middle_sum[PART_W]);
+    middle_bits <= middle_sum[PART_W-1:0];
+    low_bits[S_HIGH] <= low_bits[S_MIDDLE];
+    over_sum[S_HIGH] <= over_sum[S_MIDDLE];
+  end
+
+  always_ff @(posedge clk) begin
+    over  <= over_sum[S_HIGH];
+    under <= {high_sum, middle_bits, low_bits[S_HIGH]} <= TWO_62;
   end
 
   always_ff @(posedge clk) begin
@@ -273,9 +286,11 @@ module kdb_rsqrt #(
   else $error("rsqrt input below 2^14");
 
   // The seed is close enough for the residual to fit its register
+  logic signed [49:0] residual_full;
   logic signed [49:0] residual_top;
 
-  assign residual_top = residual_full >>> (15 + RESIDUAL_W);
+  assign residual_full = (50'sd1 <<< 46) - 50'(scaled);
+  assign residual_top  = residual_full >>> (15 + RESIDUAL_W);
 
   a_residual_range :
   assert property (@(posedge clk) disable iff (!rst_n)

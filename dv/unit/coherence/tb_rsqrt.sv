@@ -75,7 +75,7 @@ module tb_rsqrt;
       @(posedge clk);
     end
     valid_in <= 1'b0;
-    repeat (30) @(posedge clk);
+    repeat (64) @(posedge clk);
 
     if (seen != COUNT) begin
       failed++;
