@@ -26,19 +26,17 @@ module kdb_coh_weight
     output logic         [     SUM_W-1:0] main_o
 );
 
-  localparam int MUL_STAGES = 4;
+  localparam int T_STAGES = 6;
+  localparam int RHO_STAGES = 5;
+  localparam int MAIN_STAGES = 5;
   localparam int M_W = 16;
   localparam int Q_W = 25;
   localparam int EXP_W = 5;
   localparam int SHIFT_W = 6;
-  localparam int HIGH_W = WINDOW_W - 26;
-  localparam int LOW_W = 26;
-  localparam int PRODUCT_W = WINDOW_W + Q_W + 1;
-  localparam int PART_W = Q_W + HIGH_W + 1;
-  localparam int UPPER_W = PRODUCT_W - 2 * LOW_W;
+  localparam int PRODUCT_W = WINDOW_W + Q_W;
   localparam int T_W = 19;
   localparam int RHO_W = 18;
-  localparam int SCALED_W = SUM_W + WEIGHT_W + 1;
+  localparam int SCALED_W = SUM_W + WEIGHT_W;
   localparam logic [M_W-1:0] M_FLOOR = 16'h4000;
 
   typedef struct packed {
@@ -180,127 +178,83 @@ module kdb_coh_weight
       .side_o (unused_bb_side)
   );
 
-  // Multiply S_AB by q_AA in two halves
-  logic signed [  PART_W-1:0] high_product;
-  logic signed [  PART_W-1:0] low_product;
-  logic        [MUL_STAGES:1] valid_tmul;
-  item_t                      item_tmul    [1:MUL_STAGES];
-  logic        [     Q_W-1:0] bb_q_tmul    [1:MUL_STAGES];
+  // Multiply S_AB by q_AA
+  logic signed [PRODUCT_W-1:0] t_product;
+  logic        [ T_STAGES:1] valid_tmul;
+  item_t                     item_tmul  [1:T_STAGES];
+  logic        [    Q_W-1:0] bb_q_tmul  [1:T_STAGES];
 
   kdb_split_mul #(
-      .A_W(Q_W + 1),
-      .B_W(HIGH_W)
-  ) u_t_high (
+      .A_W     (WINDOW_W),
+      .B_W     (Q_W),
+      .B_SIGNED(1'b0),
+      .STAGES  (T_STAGES)
+  ) u_t (
       .clk(clk),
-      .a_i($signed({1'b0, aa_q})),
-      .b_i($signed(root_item.ab[WINDOW_W-1:LOW_W])),
-      .p_o(high_product)
-  );
-
-  kdb_split_mul #(
-      .A_W(Q_W + 1),
-      .B_W(LOW_W + 1)
-  ) u_t_low (
-      .clk(clk),
-      .a_i($signed({1'b0, aa_q})),
-      .b_i($signed({1'b0, root_item.ab[LOW_W-1:0]})),
-      .p_o(low_product)
+      .a_i(root_item.ab),
+      .b_i(aa_q),
+      .p_o(t_product)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_tmul <= '0;
     end else begin
-      valid_tmul <= {valid_tmul[MUL_STAGES-1:1], root_valid};
+      valid_tmul <= {valid_tmul[T_STAGES-1:1], root_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     item_tmul[1] <= root_item;
     bb_q_tmul[1] <= bb_q;
-    for (int stage = 2; stage <= MUL_STAGES; stage++) begin
+    for (int stage = 2; stage <= T_STAGES; stage++) begin
       item_tmul[stage] <= item_tmul[stage-1];
       bb_q_tmul[stage] <= bb_q_tmul[stage-1];
     end
   end
 
-  // Add the shifted halves, the middle part first with its carry
-  logic                        valid_u1;
-  item_t                       item_u1;
-  logic        [      Q_W-1:0] bb_q_u1;
-  logic        [      LOW_W:0] middle_u1;
-  logic        [    LOW_W-1:0] bottom_u1;
-  logic        [  UPPER_W-1:0] upper_u1;
-  logic                        low_sign_u1;
-  logic                        valid_t2;
-  item_t                       item_t2;
-  logic        [      Q_W-1:0] bb_q_t2;
-  logic signed [PRODUCT_W-1:0] product_t2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_u1 <= 1'b0;
-      valid_t2 <= 1'b0;
-    end else begin
-      valid_u1 <= valid_tmul[MUL_STAGES];
-      valid_t2 <= valid_u1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    item_u1 <= item_tmul[MUL_STAGES];
-    bb_q_u1 <= bb_q_tmul[MUL_STAGES];
-    middle_u1 <= (LOW_W + 1)'(high_product[LOW_W-1:0]) + (LOW_W + 1)'(low_product[2*LOW_W-1:LOW_W]);
-    bottom_u1 <= low_product[LOW_W-1:0];
-    upper_u1 <= high_product[PART_W-1:LOW_W];
-    low_sign_u1 <= low_product[PART_W-1];
-    item_t2 <= item_u1;
-    bb_q_t2 <= bb_q_u1;
-    product_t2 <= {
-      upper_u1 - UPPER_W'(low_sign_u1) + UPPER_W'(middle_u1[LOW_W]), middle_u1[LOW_W-1:0], bottom_u1
-    };
-  end
-
   // t = floor(S_AB * q_AA / 2^(e_AA + e_BB + 8))
-  logic                        valid_t3;
+  logic                        t_valid;
   // Later stages carry the whole item but read only part of it
   /* verilator lint_off UNUSEDSIGNAL */
-  item_t                       item_t3;
+  item_t                       t_item;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [      Q_W-1:0] bb_q_t3;
+  logic        [      Q_W-1:0] t_bb_q;
   logic signed [PRODUCT_W-1:0] t_full;
-  logic signed [      T_W-1:0] t_t3;
+  logic signed [      T_W-1:0] t;
 
-  assign t_full = product_t2 >>> item_t2.shift;
+  assign t_full = t_product >>> item_tmul[T_STAGES].shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_t3 <= 1'b0;
+      t_valid <= 1'b0;
     end else begin
-      valid_t3 <= valid_t2;
+      t_valid <= valid_tmul[T_STAGES];
     end
   end
 
   always_ff @(posedge clk) begin
-    item_t3 <= item_t2;
-    bb_q_t3 <= bb_q_t2;
-    t_t3    <= T_W'(t_full);
+    t_item <= item_tmul[T_STAGES];
+    t_bb_q <= bb_q_tmul[T_STAGES];
+    t      <= T_W'(t_full);
   end
 
   // rho = min(floor(t * q_BB / 2^25), 32768)
-  logic        [MUL_STAGES:1] valid_p;
+  logic        [RHO_STAGES:1] valid_p;
   /* verilator lint_off UNUSEDSIGNAL */
-  item_t                      item_p      [1:MUL_STAGES];
+  item_t                      item_p      [1:RHO_STAGES];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [   T_W+Q_W:0] rho_product;
+  logic signed [ T_W+Q_W-1:0] rho_product;
 
   kdb_split_mul #(
-      .A_W(T_W),
-      .B_W(Q_W + 1)
+      .A_W     (T_W),
+      .B_W     (Q_W),
+      .B_SIGNED(1'b0),
+      .STAGES  (RHO_STAGES)
   ) u_rho (
       .clk(clk),
-      .a_i(t_t3),
-      .b_i($signed({1'b0, bb_q_t3})),
+      .a_i(t),
+      .b_i(t_bb_q),
       .p_o(rho_product)
   );
 
@@ -308,13 +262,13 @@ module kdb_coh_weight
     if (!rst_n) begin
       valid_p <= '0;
     end else begin
-      valid_p <= {valid_p[MUL_STAGES-1:1], valid_t3};
+      valid_p <= {valid_p[RHO_STAGES-1:1], t_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    item_p[1] <= item_t3;
-    for (int stage = 2; stage <= MUL_STAGES; stage++) begin
+    item_p[1] <= t_item;
+    for (int stage = 2; stage <= RHO_STAGES; stage++) begin
       item_p[stage] <= item_p[stage-1];
     end
   end
@@ -333,16 +287,16 @@ module kdb_coh_weight
   assign rho = RHO_W'(rho_product >>> 25);
 
   always_comb begin
-    if (!item_p[MUL_STAGES].weigh) begin
+    if (!item_p[RHO_STAGES].weigh) begin
       weight = WEIGHT_W'(WEIGHT_ONE);
-    end else if (item_p[MUL_STAGES].zero) begin
-      weight = item_p[MUL_STAGES].eps;
+    end else if (item_p[RHO_STAGES].zero) begin
+      weight = item_p[RHO_STAGES].eps;
     end else if (rho >= RHO_W'(WEIGHT_ONE)) begin
-      weight = item_p[MUL_STAGES].eps > WEIGHT_W'(WEIGHT_ONE) ? item_p[MUL_STAGES].eps : WEIGHT_W'(WEIGHT_ONE);
-    end else if (rho >= $signed({2'b00, item_p[MUL_STAGES].eps})) begin
+      weight = item_p[RHO_STAGES].eps > WEIGHT_W'(WEIGHT_ONE) ? item_p[RHO_STAGES].eps : WEIGHT_W'(WEIGHT_ONE);
+    end else if (rho >= $signed({2'b00, item_p[RHO_STAGES].eps})) begin
       weight = WEIGHT_W'(rho);
     end else begin
-      weight = item_p[MUL_STAGES].eps;
+      weight = item_p[RHO_STAGES].eps;
     end
   end
 
@@ -350,34 +304,38 @@ module kdb_coh_weight
     if (!rst_n) begin
       valid_p2 <= 1'b0;
     end else begin
-      valid_p2 <= valid_p[MUL_STAGES];
+      valid_p2 <= valid_p[RHO_STAGES];
     end
   end
 
   always_ff @(posedge clk) begin
-    beam_p2   <= item_p[MUL_STAGES].beam;
-    last_p2   <= item_p[MUL_STAGES].last;
-    tag_p2    <= item_p[MUL_STAGES].tag;
-    main_p2   <= item_p[MUL_STAGES].main;
-    sample_p2 <= item_p[MUL_STAGES].sample;
+    beam_p2   <= item_p[RHO_STAGES].beam;
+    last_p2   <= item_p[RHO_STAGES].last;
+    tag_p2    <= item_p[RHO_STAGES].tag;
+    main_p2   <= item_p[RHO_STAGES].main;
+    sample_p2 <= item_p[RHO_STAGES].sample;
     weight_p2 <= weight;
   end
 
-  // Weighted main sum, sat32(rnd(M * weight, 15))
-  logic         [  MUL_STAGES:1] valid_m;
-  logic         [BEAM_IDX_W-1:0] beam_m   [1:MUL_STAGES];
-  logic         [  MUL_STAGES:1] last_m;
-  kdb_out_tag_t                  tag_m    [1:MUL_STAGES];
-  logic         [  MUL_STAGES:1] sample_m;
-  logic signed  [  SCALED_W-1:0] scaled;
-  logic signed  [  SCALED_W-1:0] rounded;
+  // Weighted main sum, sat32(rnd(M * weight, 15)). The multiplier adds the
+  // rounding half along with its partial products.
+  logic         [  MAIN_STAGES:1] valid_m;
+  logic         [ BEAM_IDX_W-1:0] beam_m   [1:MAIN_STAGES];
+  logic         [  MAIN_STAGES:1] last_m;
+  kdb_out_tag_t                   tag_m    [1:MAIN_STAGES];
+  logic         [  MAIN_STAGES:1] sample_m;
+  logic signed  [   SCALED_W-1:0] scaled;
+  logic signed  [   SCALED_W-1:0] rounded;
 
   kdb_split_mul #(
-      .A_W(WEIGHT_W + 1),
-      .B_W(SUM_W)
+      .A_W        (WEIGHT_W),
+      .B_W        (SUM_W),
+      .A_SIGNED   (1'b0),
+      .STAGES     (MAIN_STAGES),
+      .ROUND_SHIFT(15)
   ) u_scaled (
       .clk(clk),
-      .a_i($signed({1'b0, weight_p2})),
+      .a_i(weight_p2),
       .b_i(main_p2),
       .p_o(scaled)
   );
@@ -386,7 +344,7 @@ module kdb_coh_weight
     if (!rst_n) begin
       valid_m <= '0;
     end else begin
-      valid_m <= {valid_m[MUL_STAGES-1:1], valid_p2};
+      valid_m <= {valid_m[MAIN_STAGES-1:1], valid_p2};
     end
   end
 
@@ -395,7 +353,7 @@ module kdb_coh_weight
     last_m[1]   <= last_p2;
     tag_m[1]    <= tag_p2;
     sample_m[1] <= sample_p2;
-    for (int stage = 2; stage <= MUL_STAGES; stage++) begin
+    for (int stage = 2; stage <= MAIN_STAGES; stage++) begin
       beam_m[stage]   <= beam_m[stage-1];
       last_m[stage]   <= last_m[stage-1];
       tag_m[stage]    <= tag_m[stage-1];
@@ -405,22 +363,22 @@ module kdb_coh_weight
 
   // A weight of at most one cannot grow the sum, so the narrowing to 32 bits
   // needs no saturation. The eps field is limited to 32768 at the push.
-  assign rounded = (scaled + SCALED_W'(1 << 14)) >>> 15;
+  assign rounded = scaled >>> 15;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_o <= 1'b0;
     end else begin
-      valid_o <= valid_m[MUL_STAGES];
+      valid_o <= valid_m[MAIN_STAGES];
     end
   end
 
   // A tick without a sample carries zero
   always_ff @(posedge clk) begin
-    beam_o <= beam_m[MUL_STAGES];
-    last_o <= last_m[MUL_STAGES];
-    tag_o  <= tag_m[MUL_STAGES];
-    main_o <= sample_m[MUL_STAGES] ? SUM_W'(rounded) : '0;
+    beam_o <= beam_m[MAIN_STAGES];
+    last_o <= last_m[MAIN_STAGES];
+    tag_o  <= tag_m[MAIN_STAGES];
+    main_o <= sample_m[MAIN_STAGES] ? SUM_W'(rounded) : '0;
   end
 
 `ifndef SYNTHESIS
@@ -430,7 +388,7 @@ module kdb_coh_weight
 
   a_main_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_m[MUL_STAGES] && sample_m[MUL_STAGES] |-> rounded == SCALED_W'(signed'(SUM_W'(rounded))))
+      valid_m[MAIN_STAGES] && sample_m[MAIN_STAGES] |-> rounded == SCALED_W'(signed'(SUM_W'(rounded))))
   else $error("weighted main sum out of range");
 
   a_roots_aligned :
@@ -440,12 +398,12 @@ module kdb_coh_weight
   // t stays within 2^17 because |S_AB| is at most sqrt(S_AA * S_BB)
   a_t_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_t2 && item_t2.sample && !item_t2.zero |-> t_full == PRODUCT_W'(T_W'(t_full)))
+      valid_tmul[T_STAGES] && item_tmul[T_STAGES].sample && !item_tmul[T_STAGES].zero |-> t_full == PRODUCT_W'(T_W'(t_full)))
   else $error("coherence t out of range");
 
   a_rho_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_p[MUL_STAGES] && item_p[MUL_STAGES].sample && !item_p[MUL_STAGES].zero |-> (rho_product >>> 25) == (T_W + Q_W + 1)'(rho))
+      valid_p[RHO_STAGES] && item_p[RHO_STAGES].sample && !item_p[RHO_STAGES].zero |-> (rho_product >>> 25) == (T_W + Q_W)'(rho))
   else $error("coherence rho out of range");
 `endif
 
