@@ -29,19 +29,20 @@ module kdb_coherence
   localparam int HISTORY = CENTER + HALF_MAX + 1;
   localparam int HIST_AW = $clog2(HISTORY);
   localparam int SETS = (BEAMS > 1) ? 2 : 1;
-  localparam int MUL_STAGES = 4;
+  localparam int MUL_STAGES = 5;
   localparam int TERMS = 3;
   localparam int TERM_AB = 0;
   localparam int TERM_AA = 1;
   localparam int TERM_BB = 2;
   localparam int LOW_W = WINDOW_W / 2;
   localparam int HIGH_W = WINDOW_W - LOW_W;
-  localparam int TICK_PHASES = 16;
   localparam int CONTEXT_PHASE = 8;
+  localparam int CONTEXT_BANKS = 2;
 
   // Schedule within a tick: each beam reads its history twice and writes it
   // once, and two beams share a multiplier set, three products per beam. The
-  // window sums are ready after the multiplier and both halves of the add.
+  // window sums are ready after the multiplier, the addend register and both
+  // halves of the add.
   function automatic int read_phase(int beam);
     return 1 + 3 * (beam / 2) + (beam % 2);
   endfunction
@@ -51,8 +52,10 @@ module kdb_coherence
   endfunction
 
   function automatic int ready_phase(int beam);
-    return read_phase(beam) + 6 + MUL_STAGES;
+    return read_phase(beam) + 7 + MUL_STAGES;
   endfunction
+
+  localparam int TICK_PHASES = ready_phase(BEAMS - 1);
 
   typedef enum logic [1:0] {
     OP_NONE  = 2'd0,
@@ -361,6 +364,7 @@ module kdb_coherence
   op_e                          prod_kind   [SETS];
   logic        [BEAM_IDX_W-1:0] prod_beam   [SETS];
   logic signed [    PROD_W-1:0] prod        [SETS] [TERMS];
+  logic        [     TERMS-1:0] prod_leave  [SETS];
   logic                         prod_load   [SETS];
   logic                         prod_restart[SETS];
 
@@ -371,8 +375,9 @@ module kdb_coherence
     logic                  mul_restart[1:MUL_STAGES-1];
 
     kdb_split_mul #(
-        .A_W(AB_W),
-        .B_W(AB_W)
+        .A_W   (AB_W),
+        .B_W   (AB_W),
+        .STAGES(MUL_STAGES)
     ) u_ab (
         .clk(clk),
         .a_i(op_a[set]),
@@ -381,8 +386,9 @@ module kdb_coherence
     );
 
     kdb_split_mul #(
-        .A_W(AB_W),
-        .B_W(AB_W)
+        .A_W   (AB_W),
+        .B_W   (AB_W),
+        .STAGES(MUL_STAGES)
     ) u_aa (
         .clk(clk),
         .a_i(op_a[set]),
@@ -391,8 +397,9 @@ module kdb_coherence
     );
 
     kdb_split_mul #(
-        .A_W(AB_W),
-        .B_W(AB_W)
+        .A_W   (AB_W),
+        .B_W   (AB_W),
+        .STAGES(MUL_STAGES)
     ) u_bb (
         .clk(clk),
         .a_i(op_b[set]),
@@ -415,6 +422,9 @@ module kdb_coherence
       end
     end
 
+    // One leave flag per term, each inverting one product
+    (* keep *) logic [TERMS-1:0] leave;
+
     always_ff @(posedge clk) begin
       mul_beam[1]    <= op_beam[set];
       mul_load[1]    <= op_load[set];
@@ -427,46 +437,28 @@ module kdb_coherence
       prod_beam[set]    <= mul_beam[MUL_STAGES-1];
       prod_load[set]    <= mul_load[MUL_STAGES-1];
       prod_restart[set] <= mul_restart[MUL_STAGES-1];
+      leave             <= {TERMS{mul_kind[MUL_STAGES-1] == OP_LEAVE}};
     end
+
+    assign prod_leave[set] = leave;
   end
 
-  // Addends of the window sums, a leaving product negated. The low halves
-  // add in the product's cycle, the high halves one cycle later with the
-  // registered carry.
-  logic [     LOW_W-1:0] addend_low  [SETS] [TERMS];
-  logic                  carry_in    [SETS];
-  op_e                   high_kind   [SETS];
-  logic [BEAM_IDX_W-1:0] high_beam   [SETS];
-  logic                  high_load   [SETS];
-  logic                  high_restart[SETS];
-  logic [    HIGH_W-1:0] addend_high [SETS] [TERMS];
+  // Register the addends of the window sums, a leaving product inverted with
+  // a carry in. The low halves add in the next cycle, the high halves one
+  // cycle later with the registered carry.
+  logic [ LOW_W-1:0] addend_low [SETS][TERMS];
+  logic [HIGH_W-1:0] addend_wait[SETS][TERMS];
+  logic [HIGH_W-1:0] addend_high[SETS][TERMS];
+  logic              carry_in   [SETS];
 
-  for (genvar set = 0; set < SETS; set++) begin : g_addend
-    logic [WINDOW_W-1:0] addend[TERMS];
-
-    for (genvar term = 0; term < TERMS; term++) begin : g_term
-      assign addend[term] = prod_kind[set] == OP_LEAVE ? ~WINDOW_W'(prod[set][term])
-                                                        : WINDOW_W'(prod[set][term]);
-      assign addend_low[set][term] = addend[term][LOW_W-1:0];
-    end
-
-    assign carry_in[set] = prod_kind[set] == OP_LEAVE;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        high_kind[set] <= OP_NONE;
-      end else begin
-        high_kind[set] <= prod_kind[set];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      high_beam[set]    <= prod_beam[set];
-      high_load[set]    <= prod_load[set];
-      high_restart[set] <= prod_restart[set];
+  always_ff @(posedge clk) begin
+    for (int set = 0; set < SETS; set++) begin
       for (int term = 0; term < TERMS; term++) begin
-        addend_high[set][term] <= addend[term][WINDOW_W-1:LOW_W];
+        {addend_wait[set][term], addend_low[set][term]} <= prod_leave[set][term]
+            ? ~WINDOW_W'(prod[set][term]) : WINDOW_W'(prod[set][term]);
+        addend_high[set][term] <= addend_wait[set][term];
       end
+      carry_in[set] <= prod_kind[set] == OP_LEAVE;
     end
   end
 
@@ -483,13 +475,45 @@ module kdb_coherence
   for (genvar beam = 0; beam < BEAMS; beam++) begin : g_window
     localparam int SET = beam % 2;
 
-    logic             low_update;
-    logic             high_update;
+    logic             update;
     logic [TERMS-1:0] sum_carry;
     logic [TERMS-1:0] next_carry;
 
-    assign low_update  = prod_kind[SET] != OP_NONE && prod_beam[SET] == BEAM_IDX_W'(beam);
-    assign high_update = high_kind[SET] != OP_NONE && high_beam[SET] == BEAM_IDX_W'(beam);
+    assign update = prod_kind[SET] != OP_NONE && prod_beam[SET] == BEAM_IDX_W'(beam);
+
+    // Decode the update of this beam once for each term and half, so that
+    // every flag drives the enables of one sum. The copies carry the keep
+    // attribute, because synthesis would otherwise join them again.
+    (* keep *) logic [TERMS-1:0] low_add;
+    (* keep *) logic [TERMS-1:0] low_load;
+    (* keep *) logic [TERMS-1:0] low_next;
+    (* keep *) logic [TERMS-1:0] low_restart;
+    (* keep *) logic [TERMS-1:0] high_add;
+    (* keep *) logic [TERMS-1:0] high_load;
+    (* keep *) logic [TERMS-1:0] high_next;
+    (* keep *) logic [TERMS-1:0] high_restart;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        low_add      <= '0;
+        low_load     <= '0;
+        low_next     <= '0;
+        low_restart  <= '0;
+        high_add     <= '0;
+        high_load    <= '0;
+        high_next    <= '0;
+        high_restart <= '0;
+      end else begin
+        low_add      <= {TERMS{update && prod_kind[SET] != OP_NEXT}};
+        low_load     <= {TERMS{update && prod_kind[SET] == OP_NEXT && prod_load[SET]}};
+        low_next     <= {TERMS{update && prod_kind[SET] == OP_NEXT}};
+        low_restart  <= {TERMS{prod_restart[SET]}};
+        high_add     <= low_add;
+        high_load    <= low_load;
+        high_next    <= low_next;
+        high_restart <= low_restart;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -502,39 +526,35 @@ module kdb_coherence
         sum_carry  <= '0;
         next_carry <= '0;
       end else begin
-        if (low_update) begin
-          for (int term = 0; term < TERMS; term++) begin
-            if (prod_kind[SET] != OP_NEXT) begin
-              {sum_carry[term], sum_low[beam][term]} <= (LOW_W + 1)'(sum_low[beam][term])
-                  + (LOW_W + 1)'(addend_low[SET][term]) + (LOW_W + 1)'(carry_in[SET]);
+        for (int term = 0; term < TERMS; term++) begin
+          if (low_add[term]) begin
+            {sum_carry[term], sum_low[beam][term]} <= (LOW_W + 1)'(sum_low[beam][term])
+                + (LOW_W + 1)'(addend_low[SET][term]) + (LOW_W + 1)'(carry_in[SET]);
+          end
+          if (low_load[term]) begin
+            sum_low[beam][term] <= next_low[beam][term];
+          end
+          if (low_next[term]) begin
+            if (low_restart[term]) begin
+              {next_carry[term], next_low[beam][term]} <= {1'b0, addend_low[SET][term]};
             end else begin
-              if (prod_load[SET]) begin
-                sum_low[beam][term] <= next_low[beam][term];
-              end
-              if (prod_restart[SET]) begin
-                {next_carry[term], next_low[beam][term]} <= {1'b0, addend_low[SET][term]};
-              end else begin
-                {next_carry[term], next_low[beam][term]} <= (LOW_W + 1)'(next_low[beam][term])
-                    + (LOW_W + 1)'(addend_low[SET][term]);
-              end
+              {next_carry[term], next_low[beam][term]} <= (LOW_W + 1)'(next_low[beam][term])
+                  + (LOW_W + 1)'(addend_low[SET][term]);
             end
           end
-        end
-        if (high_update) begin
-          for (int term = 0; term < TERMS; term++) begin
-            if (high_kind[SET] != OP_NEXT) begin
-              sum_high[beam][term] <= sum_high[beam][term] + addend_high[SET][term]
-                  + HIGH_W'(sum_carry[term]);
+          if (high_add[term]) begin
+            sum_high[beam][term] <= sum_high[beam][term] + addend_high[SET][term]
+                + HIGH_W'(sum_carry[term]);
+          end
+          if (high_load[term]) begin
+            sum_high[beam][term] <= next_high[beam][term];
+          end
+          if (high_next[term]) begin
+            if (high_restart[term]) begin
+              next_high[beam][term] <= addend_high[SET][term];
             end else begin
-              if (high_load[SET]) begin
-                sum_high[beam][term] <= next_high[beam][term];
-              end
-              if (high_restart[SET]) begin
-                next_high[beam][term] <= addend_high[SET][term];
-              end else begin
-                next_high[beam][term] <= next_high[beam][term] + addend_high[SET][term]
-                    + HIGH_W'(next_carry[term]);
-              end
+              next_high[beam][term] <= next_high[beam][term] + addend_high[SET][term]
+                  + HIGH_W'(next_carry[term]);
             end
           end
         end
@@ -542,38 +562,58 @@ module kdb_coherence
     end
   end
 
-  // Hold the output context while the beams are weighed. The capture may
-  // fall in the cycle of the next tick, which updates the output sample only
-  // at the end of that cycle.
-  kdb_out_tag_t                context_tag;
-  logic                        context_sample;
-  logic                        context_weigh;
-  logic         [WEIGHT_W-1:0] context_eps;
-  logic         [   SUM_W-1:0] context_main   [BEAMS];
+  // Hold the output context while the beams are weighed, in one bank per
+  // tick, as the last beam of a tick is weighed after the context of the
+  // next tick is captured. The capture may fall in the cycle of the next
+  // tick, which updates the output sample only at the end of that cycle.
+  logic                        tick_bank;
+  logic         [TICK_PHASES:0] phase_bank;
+  kdb_out_tag_t                context_tag   [CONTEXT_BANKS];
+  logic                        context_sample[CONTEXT_BANKS];
+  logic                        context_weigh [CONTEXT_BANKS];
+  logic         [WEIGHT_W-1:0] context_eps   [CONTEXT_BANKS];
+  logic         [   SUM_W-1:0] context_main  [CONTEXT_BANKS] [BEAMS];
+
+  assign phase_bank[0] = tick_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      context_tag    <= '0;
-      context_sample <= 1'b0;
-      context_weigh <= 1'b0;
-      context_eps   <= '0;
+      tick_bank <= 1'b0;
+      phase_bank[TICK_PHASES:1] <= '0;
+    end else begin
+      if (sum_i.valid) begin
+        tick_bank <= !tick_bank;
+      end
+      phase_bank[TICK_PHASES:1] <= phase_bank[TICK_PHASES-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < CONTEXT_BANKS; bank++) begin
+        context_tag[bank]    <= '0;
+        context_sample[bank] <= 1'b0;
+        context_weigh[bank]  <= 1'b0;
+        context_eps[bank]    <= '0;
+      end
     end else if (phase[CONTEXT_PHASE]) begin
-      context_tag    <= out_meta.tag;
-      context_sample <= out_meta.sample;
-      context_weigh <= out_weigh;
-      context_eps   <= out_eps;
+      context_tag[phase_bank[CONTEXT_PHASE]]    <= out_meta.tag;
+      context_sample[phase_bank[CONTEXT_PHASE]] <= out_meta.sample;
+      context_weigh[phase_bank[CONTEXT_PHASE]]  <= out_weigh;
+      context_eps[phase_bank[CONTEXT_PHASE]]    <= out_eps;
     end
   end
 
   always_ff @(posedge clk) begin
     if (phase[CONTEXT_PHASE]) begin
-      context_main <= out_main;
+      context_main[phase_bank[CONTEXT_PHASE]] <= out_main;
     end
   end
 
   // Issue one beam per cycle to the weight pipeline
   logic                         weigh_valid;
   logic        [BEAM_IDX_W-1:0] weigh_beam;
+  logic                         weigh_bank;
   logic signed [  WINDOW_W-1:0] weigh_ab;
   logic        [  WINDOW_W-1:0] weigh_aa;
   logic        [  WINDOW_W-1:0] weigh_bb;
@@ -582,16 +622,18 @@ module kdb_coherence
   always_comb begin
     weigh_valid = 1'b0;
     weigh_beam  = '0;
+    weigh_bank  = 1'b0;
     for (int beam = 0; beam < BEAMS; beam++) begin
       if (phase[ready_phase(beam)]) begin
         weigh_valid = 1'b1;
         weigh_beam  = BEAM_IDX_W'(beam);
+        weigh_bank  = phase_bank[ready_phase(beam)];
       end
     end
     weigh_ab   = {sum_high[weigh_beam][TERM_AB], sum_low[weigh_beam][TERM_AB]};
     weigh_aa   = {sum_high[weigh_beam][TERM_AA], sum_low[weigh_beam][TERM_AA]};
     weigh_bb   = {sum_high[weigh_beam][TERM_BB], sum_low[weigh_beam][TERM_BB]};
-    weigh_main = context_main[weigh_beam];
+    weigh_main = context_main[weigh_bank][weigh_beam];
   end
 
   logic                          result_valid;
@@ -609,14 +651,14 @@ module kdb_coherence
       .valid_i (weigh_valid),
       .beam_i  (weigh_beam),
       .last_i  (weigh_beam == BEAM_IDX_W'(BEAMS - 1)),
-      .tag_i   (context_tag),
+      .tag_i   (context_tag[weigh_bank]),
       .ab_i    (weigh_ab),
       .aa_i    (weigh_aa),
       .bb_i    (weigh_bb),
       .main_i  (weigh_main),
-      .eps_i   (context_eps),
-      .weigh_i (context_weigh),
-      .sample_i(context_sample),
+      .eps_i   (context_eps[weigh_bank]),
+      .weigh_i (context_weigh[weigh_bank]),
+      .sample_i(context_sample[weigh_bank]),
       .valid_o (result_valid),
       .beam_o  (result_beam),
       .last_o  (result_last),
@@ -672,13 +714,8 @@ module kdb_coherence
   else $error("sum ticks closer than %0d cycles", MIN_PERIOD);
 
   a_schedule_fits :
-  assert property (@(posedge clk) ready_phase(
-      BEAMS - 1
-  ) < TICK_PHASES && CONTEXT_PHASE <= MIN_PERIOD && CONTEXT_PHASE < ready_phase(
-      0
-  ) && ready_phase(
-      BEAMS - 1
-  ) < CONTEXT_PHASE + MIN_PERIOD)
+  assert property (@(posedge clk) CONTEXT_PHASE <= MIN_PERIOD && CONTEXT_PHASE < ready_phase(0)
+      && ready_phase(BEAMS - 1) < CONTEXT_PHASE + CONTEXT_BANKS * MIN_PERIOD)
   else $error("coherence schedule does not fit");
 
   // A line shorter than 16 samples would lose the head of its window

@@ -182,7 +182,7 @@ module tb_coherence;
       driven++;
     end
     $fclose(file);
-    repeat (80) @(posedge clk);
+    repeat (200) @(posedge clk);
 
     if (checked == ticks_total && expected.size() == 0) begin
       passed++;
