@@ -226,45 +226,45 @@ module kdb_rsqrt #(
       .p_o(gap)
   );
 
-  // Add the step to the exact product in three parts and compare both
-  // with 2^62
-  logic [  PART_W:0] low_sum;
-  logic [  PART_W:0] middle_sum;
-  logic [   TOP_W:0] high_sum;
-  logic [EXACT_W-1:PART_W] exact_rest;
-  logic [EXACT_W-1:PART_W*2] exact_top;
-  logic [  GAP_W-1:PART_W] gap_rest;
-  logic [    PART_W-1:0] low_bits   [S_MIDDLE:S_HIGH];
-  logic [    PART_W-1:0] middle_bits;
-  logic                  over_sum   [S_LOW:S_HIGH];
-  logic                  over;
-  logic                  under;
-  logic [       Q_W-1:0] q;
+  // Add the step to the exact product in three parts and compare both with
+  // 2^62
+  logic [          PART_W:0] low_sum;
+  logic [          PART_W:0] middle_sum;
+  logic [           TOP_W:0] high_sum;
+  logic [ EXACT_W-1:PART_W] exact_rest;
+  logic [EXACT_W-1:2*PART_W] exact_top;
+  logic [   GAP_W-1:PART_W] gap_rest;
+  logic [        PART_W-1:0] low_bits   [S_MIDDLE:S_HIGH];
+  logic [        PART_W-1:0] middle_bits;
+  logic                      over_flag  [   S_LOW:S_HIGH];
+  logic                      over;
+  logic                      under;
+  logic [           Q_W-1:0] q;
 
   always_ff @(posedge clk) begin
-    low_sum      <= (PART_W + 1)'(exact[PART_W-1:0]) + (PART_W + 1)'(gap[PART_W-1:0]);
-    exact_rest   <= exact[EXACT_W-1:PART_W];
-    gap_rest     <= gap[GAP_W-1:PART_W];
-    over_sum[S_LOW] <= {1'b0, exact} > TWO_62;
+    low_sum         <= (PART_W + 1)'(exact[PART_W-1:0]) + (PART_W + 1)'(gap[PART_W-1:0]);
+    exact_rest      <= exact[EXACT_W-1:PART_W];
+    gap_rest        <= gap[GAP_W-1:PART_W];
+    over_flag[S_LOW] <= {1'b0, exact} > TWO_62;
   end
 
   always_ff @(posedge clk) begin
-    middle_sum  <= (PART_W + 1)'(exact_rest[PART_W*2-1:PART_W]) + (PART_W + 1)'(gap_rest)
-                 + (PART_W + 1)'(low_sum[PART_W]);
-    exact_top   <= exact_rest[EXACT_W-1:PART_W*2];
-    low_bits[S_MIDDLE] <= low_sum[PART_W-1:0];
-    over_sum[S_MIDDLE] <= over_sum[S_LOW];
+    middle_sum <= (PART_W + 1)'(exact_rest[2*PART_W-1:PART_W]) + (PART_W + 1)'(gap_rest)
+                + (PART_W + 1)'(low_sum[PART_W]);
+    exact_top  <= exact_rest[EXACT_W-1:2*PART_W];
+    low_bits[S_MIDDLE]  <= low_sum[PART_W-1:0];
+    over_flag[S_MIDDLE] <= over_flag[S_LOW];
   end
 
   always_ff @(posedge clk) begin
     high_sum    <= (TOP_W + 1)'(exact_top) + (TOP_W + 1)'(middle_sum[PART_W]);
     middle_bits <= middle_sum[PART_W-1:0];
-    low_bits[S_HIGH] <= low_bits[S_MIDDLE];
-    over_sum[S_HIGH] <= over_sum[S_MIDDLE];
+    low_bits[S_HIGH]  <= low_bits[S_MIDDLE];
+    over_flag[S_HIGH] <= over_flag[S_MIDDLE];
   end
 
   always_ff @(posedge clk) begin
-    over  <= over_sum[S_HIGH];
+    over  <= over_flag[S_HIGH];
     under <= {high_sum, middle_bits, low_bits[S_HIGH]} <= TWO_62;
   end
 

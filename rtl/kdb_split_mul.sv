@@ -1,4 +1,4 @@
-// Pipelined signed multiplier on limbs
+// Pipelined multiplier on limbs
 
 module kdb_split_mul #(
     parameter  int A_W         = 24,
@@ -16,16 +16,15 @@ module kdb_split_mul #(
     output logic signed [P_W-1:0] p_o
 );
 
-  // Each operand is cut into limbs of at most LIMB_W bits with their sign.
-  // The top limb of a signed operand is signed, every other limb unsigned
-  // with a zero sign bit. The result is a_i * b_i + 2^(ROUND_SHIFT - 1), or
-  // the bare product for a ROUND_SHIFT of 0, after STAGES cycles: operand
-  // copies, limb products, the carry-save tree, then the final add in
-  // STAGES - 3 parts.
-  localparam int A_LIMBS = A_SIGNED ? (A_W + LIMB_W - 3) / (LIMB_W - 1) : (A_W + LIMB_W - 2) / (LIMB_W - 1);
-  localparam int B_LIMBS = B_SIGNED ? (B_W + LIMB_W - 3) / (LIMB_W - 1) : (B_W + LIMB_W - 2) / (LIMB_W - 1);
-  localparam int A_LOW_W = A_SIGNED ? (A_W + A_LIMBS - 2) / A_LIMBS : (A_W + A_LIMBS - 1) / A_LIMBS;
-  localparam int B_LOW_W = B_SIGNED ? (B_W + B_LIMBS - 2) / B_LIMBS : (B_W + B_LIMBS - 1) / B_LIMBS;
+  // Cut each operand into limbs of at most LIMB_W bits with their sign. Only
+  // the top limb of a signed operand is signed. After the operand copies,
+  // the limb products and the carry-save tree, the final add takes the
+  // remaining STAGES - 3 cycles. A ROUND_SHIFT above zero adds
+  // 2^(ROUND_SHIFT - 1) to the product.
+  localparam int A_LIMBS = (A_W + LIMB_W - (A_SIGNED ? 3 : 2)) / (LIMB_W - 1);
+  localparam int B_LIMBS = (B_W + LIMB_W - (B_SIGNED ? 3 : 2)) / (LIMB_W - 1);
+  localparam int A_LOW_W = (A_W + A_LIMBS - (A_SIGNED ? 2 : 1)) / A_LIMBS;
+  localparam int B_LOW_W = (B_W + B_LIMBS - (B_SIGNED ? 2 : 1)) / B_LIMBS;
   localparam int A_TOP_W = A_W - (A_LIMBS - 1) * A_LOW_W;
   localparam int B_TOP_W = B_W - (B_LIMBS - 1) * B_LOW_W;
   localparam int PIECES = A_LIMBS * B_LIMBS;
@@ -45,7 +44,8 @@ module kdb_split_mul #(
   // A product with a signed limb is signed, else unsigned, and either fits
   // the widths of its limbs
   function automatic int piece_width(int a_limb, int b_limb);
-    return (a_limb == A_LIMBS - 1 ? A_TOP_W : A_LOW_W) + (b_limb == B_LIMBS - 1 ? B_TOP_W : B_LOW_W);
+    return (a_limb == A_LIMBS - 1 ? A_TOP_W : A_LOW_W)
+         + (b_limb == B_LIMBS - 1 ? B_TOP_W : B_LOW_W);
   endfunction
 
   function automatic int piece_shift(int a_limb, int b_limb);
@@ -53,8 +53,8 @@ module kdb_split_mul #(
   endfunction
 
   // A signed piece enters the tree with its sign bit inverted, which adds
-  // 2^(w-1) to its value, so the constant row takes that back. The
-  // rounding offset rides on the same row.
+  // 2^(w-1) to its value, so the constant row takes that back. The rounding
+  // offset rides on the same row.
   function automatic logic [P_W-1:0] constant_row();
     logic [P_W-1:0] row;
     row = '0;
@@ -62,7 +62,8 @@ module kdb_split_mul #(
     for (int a_limb = 0; a_limb < A_LIMBS; a_limb++) begin
       for (int b_limb = 0; b_limb < B_LIMBS; b_limb++) begin
         if (a_signed_limb(a_limb) || b_signed_limb(b_limb)) begin
-          row = row - (P_W'(1) << (piece_shift(a_limb, b_limb) + piece_width(a_limb, b_limb) - 1));
+          row = row - (P_W'(1) << (piece_shift(a_limb, b_limb)
+                                    + piece_width(a_limb, b_limb) - 1));
         end
       end
     end
@@ -102,7 +103,7 @@ module kdb_split_mul #(
 
       // Multiply the limbs
       always_ff @(posedge clk) begin
-        piece <= PIECE_W'(a_value * b_value);
+        piece <= a_value * b_value;
       end
 
       // Invert the sign bit of a signed piece
