@@ -383,17 +383,30 @@ module kdb_regs
     end
   end
 
+  // Decode the table address a cycle early
+  // APB holds paddr from the setup phase to the end of the access, so the
+  // decode of the previous cycle equals the current one in every access
+  // cycle, and the table read starts from a register instead of the port.
+  // The register has no reset and loads every cycle, so it also holds for an
+  // access that was already under way when a reset ended.
+  decode_t table_decode_q;
+
+  always_ff @(posedge clk) begin
+    table_decode_q <= decode_now;
+  end
+
   // Table requests: reads in the first cycle, writes once judged
   logic table_read;
 
-  assign table_read = access_first && !pwrite && decode_now.hit && decode_now.sel == SEL_TABLE;
+  assign table_read = access_first && !pwrite && table_decode_q.hit
+      && table_decode_q.sel == SEL_TABLE;
 
   always_comb begin
     tab_req_o = '0;
     if (table_read) begin
       tab_req_o.valid     = 1'b1;
-      tab_req_o.table_sel = decode_now.table_sel;
-      tab_req_o.index     = decode_now.index;
+      tab_req_o.table_sel = table_decode_q.table_sel;
+      tab_req_o.index     = table_decode_q.index;
     end else if (write_ok && decode_q.sel == SEL_TABLE) begin
       tab_req_o.valid     = 1'b1;
       tab_req_o.write     = 1'b1;
