@@ -88,7 +88,9 @@ module kdb_nco_mixer
   logic signed [  ROUND_W-1:0] gain_half;
   logic signed [  ROUND_W-1:0] rounded_q;
   logic        [          3:0] shift_q;
-  logic        [NCO_IDX_W-1:0] index_q;
+  logic        [          1:0] quadrant_q;
+  logic        [  QUARTER_W:0] sin_addr_q;
+  logic        [  QUARTER_W:0] cos_addr_q;
 
   assign gain_half = (gain_shift_q == 0) ? '0 : ROUND_W'(1) <<< (gain_shift_q - 1);
 
@@ -98,23 +100,31 @@ module kdb_nco_mixer
   // verilator lint_on UNUSEDSIGNAL
   logic [NCO_IDX_W-1:0] index_next;
 
+  logic [QUARTER_W-1:0] entry;
+  logic [QUARTER_W:0] entry_up;
+  logic [QUARTER_W:0] entry_down;
+
   assign theta_rounded = theta_q + NCO_W'(1 << (NCO_W - NCO_IDX_W - 1));
   assign index_next    = theta_rounded[NCO_W-1-:NCO_IDX_W];
 
+  // Mirror the odd quadrants about the table's last entry
+  assign entry      = index_next[QUARTER_W-1:0];
+  assign entry_up   = {1'b0, entry};
+  assign entry_down = (QUARTER_W + 1)'(1 << QUARTER_W) - entry_up;
+
+  // Register the table addresses, so the lookup has a stage of its own
   always_ff @(posedge clk) begin
-    rounded_q <= active_q ? ROUND_W'(sum_q) + gain_half : '0;
-    shift_q   <= gain_shift_q;
-    index_q   <= index_next;
+    rounded_q  <= active_q ? ROUND_W'(sum_q) + gain_half : '0;
+    shift_q    <= gain_shift_q;
+    quadrant_q <= index_next[NCO_IDX_W-1-:2];
+    sin_addr_q <= index_next[QUARTER_W] ? entry_down : entry_up;
+    cos_addr_q <= index_next[QUARTER_W] ? entry_up : entry_down;
   end
 
   // Stage 3: gain shift with saturation, table lookup
   logic signed [ROUND_W-1:0] shifted;
   logic signed [MIX_W-1:0] x_q;
   logic gain_sat_q;
-  logic [1:0] quadrant;
-  logic [QUARTER_W-1:0] entry;
-  logic [QUARTER_W:0] entry_up;
-  logic [QUARTER_W:0] entry_down;
   logic [SINE_W-1:0] sin_entry;
   logic [SINE_W-1:0] cos_entry;
   logic [SINE_W-1:0] sin_entry_q;
@@ -122,21 +132,15 @@ module kdb_nco_mixer
   logic sin_neg_q;
   logic cos_neg_q;
 
-  assign shifted  = rounded_q >>> shift_q;
-  assign quadrant = index_q[NCO_IDX_W-1-:2];
-  assign entry    = index_q[QUARTER_W-1:0];
-
-  // Mirror the odd quadrants about the table's last entry
-  assign entry_up   = {1'b0, entry};
-  assign entry_down = (QUARTER_W + 1)'(1 << QUARTER_W) - entry_up;
+  assign shifted = rounded_q >>> shift_q;
 
   kdb_sine_rom u_sin_rom (
-      .addr_i (quadrant[0] ? entry_down : entry_up),
+      .addr_i (sin_addr_q),
       .value_o(sin_entry)
   );
 
   kdb_sine_rom u_cos_rom (
-      .addr_i (quadrant[0] ? entry_up : entry_down),
+      .addr_i (cos_addr_q),
       .value_o(cos_entry)
   );
 
@@ -151,8 +155,8 @@ module kdb_nco_mixer
     gain_sat_q  <= (shifted > ROUND_W'(MIX_MAX)) || (shifted < ROUND_W'(MIX_MIN));
     sin_entry_q <= sin_entry;
     cos_entry_q <= cos_entry;
-    sin_neg_q   <= quadrant[1];
-    cos_neg_q   <= quadrant[1] ^ quadrant[0];
+    sin_neg_q   <= quadrant_q[1];
+    cos_neg_q   <= quadrant_q[1] ^ quadrant_q[0];
   end
 
   // Stage 4: rail weights, the cosine for I and the negated sine for Q, and
