@@ -30,18 +30,32 @@ module kdb_ctx_setup
   localparam int ROOT_IN_W = C_W - 6;
   localparam int ROOT_W = ROOT_IN_W / 2;
   localparam int ODD_W = ROOT_W + 1;
+  localparam int ROT_W = DX_W + TRIG_W;
+  localparam int SQ_W = 2 * DX_W + 1;
+  localparam int APROD_W = LRAW_W + APER_W;
+
+  // Fraction bits that each rounding drops
+  localparam int BETA_CUT = 44;
+  localparam int DX_CUT = 33;
+  localparam int ROT_CUT = 30;
+  localparam int SQ_CUT = 16;
+  localparam int LAMBDA_CUT = 18;
+  localparam int NU_CUT = 41;
+  localparam int BETA_RAW_W = 2 * TRIG_W + 1 - BETA_CUT;
+  localparam int LAMBDA_RAW_W = APROD_W - LAMBDA_CUT;
+  localparam int NU_INDEX_W = APROD_W - NU_CUT;
 
   // Pipeline stage of each step, counted from issue
-  localparam int MUL_LAT = 3;
+  localparam int MUL_LAT = 5;
   localparam int ST_BETA = 1 + MUL_LAT;
   localparam int ST_DX = 2 + MUL_LAT;
-  localparam int ST_GEO = ST_DX + 1 + MUL_LAT;
-  localparam int ST_SAT = ST_GEO + 2;
-  localparam int ST_ROOT_IN = ST_SAT + 1;
-  localparam int ST_APER = ST_SAT + MUL_LAT;
+  localparam int ST_GEO = ST_DX + MUL_LAT;
+  localparam int ST_ROOT_IN = ST_GEO + 1;
+  localparam int ST_APER = ST_GEO + MUL_LAT;
+  localparam int ST_LAMBDA = ST_APER + 1;
   localparam int ST_ROOT = ST_ROOT_IN + ROOT_W;
   localparam int ST_E0 = ST_ROOT + 1 + MUL_LAT;
-  localparam int LAT = ST_E0 + 1;
+  localparam int LAT = ST_E0 + 2;
 
   typedef struct packed {
     logic [4:0]               lane;
@@ -226,38 +240,33 @@ module kdb_ctx_setup
     diff_z_q <= DIFF_W'(origin_z_q) - DIFF_W'(elem_z_q);
   end
 
-  // Beam-normal products from stage 1, scale products from stage 2
-  logic signed [2*TRIG_W-1:0] prod_sin_nx;
-  logic signed [2*TRIG_W-1:0] prod_cos_nz;
-  logic signed [SCALE_W-1:0] scale;
+  // Beta from stage 1, scaled offsets from stage 2, each rounded inside its product
+  // The rounded-away fraction bits of these results are left unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [2*TRIG_W:0] beta_sum;
   logic signed [DIFF_W+SCALE_W-1:0] prod_scale_x;
   logic signed [DIFF_W+SCALE_W-1:0] prod_scale_z;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [SCALE_W-1:0] scale;
 
   assign scale = {1'b0, desc_q.scale};
 
   kdb_setup_mul #(
-      .A_W(TRIG_W),
-      .B_W(32)
-  ) u_mul_sin_nx (
+      .A_W  (TRIG_W),
+      .B_W  (32),
+      .PAIRS(2),
+      .ROUND(BETA_CUT)
+  ) u_dot_beta (
       .clk(clk),
-      .a_i(sin_s1),
-      .b_i(side_q[1].nx),
-      .p_o(prod_sin_nx)
+      .a_i({cos_s1, sin_s1}),
+      .b_i({side_q[1].nz, side_q[1].nx}),
+      .p_o(beta_sum)
   );
 
   kdb_setup_mul #(
-      .A_W(TRIG_W),
-      .B_W(32)
-  ) u_mul_cos_nz (
-      .clk(clk),
-      .a_i(cos_s1),
-      .b_i(side_q[1].nz),
-      .p_o(prod_cos_nz)
-  );
-
-  kdb_setup_mul #(
-      .A_W(DIFF_W),
-      .B_W(SCALE_W)
+      .A_W  (DIFF_W),
+      .B_W  (SCALE_W),
+      .ROUND(DX_CUT)
   ) u_mul_scale_x (
       .clk(clk),
       .a_i(diff_x_q),
@@ -266,8 +275,9 @@ module kdb_ctx_setup
   );
 
   kdb_setup_mul #(
-      .A_W(DIFF_W),
-      .B_W(SCALE_W)
+      .A_W  (DIFF_W),
+      .B_W  (SCALE_W),
+      .ROUND(DX_CUT)
   ) u_mul_scale_z (
       .clk(clk),
       .a_i(diff_z_q),
@@ -275,25 +285,13 @@ module kdb_ctx_setup
       .p_o(prod_scale_z)
   );
 
-  // Stage 4: beta, stage 5: dx and dz
-  // The rounded-away fraction bits of these sums are left unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [2*TRIG_W:0] beta_sum;
-  logic signed [2*TRIG_W-44:0] beta_raw;
-  logic signed [DIFF_W+SCALE_W:0] dx_sum;
-  logic signed [DIFF_W+SCALE_W:0] dz_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [DX_W-1:0] dx_q;
-  logic signed [DX_W-1:0] dz_q;
-
-  assign beta_sum = (2 * TRIG_W + 1)'(prod_sin_nx) + (2 * TRIG_W + 1)'(prod_cos_nz)
-                  + (2 * TRIG_W + 1)'(64'sd1 <<< 43);
-  assign beta_raw = beta_sum[2*TRIG_W:44];
-
-  localparam logic signed [2*TRIG_W-44:0] BETA_MAX = (2 * TRIG_W - 43)'((1 <<< (BETA_W - 1)) - 1);
-  localparam logic signed [2*TRIG_W-44:0] BETA_MIN = -(2 * TRIG_W - 43)'(1 <<< (BETA_W - 1));
-
+  logic signed [BETA_RAW_W-1:0] beta_raw;
   logic signed [BETA_W-1:0] beta_sat;
+
+  assign beta_raw = beta_sum[2*TRIG_W:BETA_CUT];
+
+  localparam logic signed [BETA_RAW_W-1:0] BETA_MAX = BETA_RAW_W'((1 <<< (BETA_W - 1)) - 1);
+  localparam logic signed [BETA_RAW_W-1:0] BETA_MIN = -BETA_RAW_W'(1 <<< (BETA_W - 1));
 
   always_comb begin
     beta_sat = BETA_W'(beta_raw);
@@ -303,250 +301,164 @@ module kdb_ctx_setup
       beta_sat = BETA_W'(BETA_MIN);
     end
   end
-  assign dx_sum = (DIFF_W + SCALE_W + 1)'(prod_scale_x) + (DIFF_W + SCALE_W + 1)'(65'sd1 <<< 32);
-  assign dz_sum = (DIFF_W + SCALE_W + 1)'(prod_scale_z) + (DIFF_W + SCALE_W + 1)'(65'sd1 <<< 32);
 
-  always_ff @(posedge clk) begin
-    dx_q <= DX_W'(dx_sum >>> 33);
-    dz_q <= DX_W'(dz_sum >>> 33);
-  end
+  // dx and dz are the top bits of the rounded products
+  logic signed [DX_W-1:0] dx;
+  logic signed [DX_W-1:0] dz;
 
-  // Stages 6 to 8: rotation, normal and square products
-  logic signed [TRIG_W-1:0] sin_s6;
-  logic signed [TRIG_W-1:0] cos_s6;
-  logic signed [DX_W+TRIG_W-1:0] prod_dx_sin;
-  logic signed [DX_W+TRIG_W-1:0] prod_dz_cos;
-  logic signed [DX_W+TRIG_W-1:0] prod_dz_sin;
-  logic signed [DX_W+TRIG_W-1:0] prod_dx_cos;
-  logic signed [DX_W+TRIG_W-1:0] prod_dx_nx;
-  logic signed [DX_W+TRIG_W-1:0] prod_dz_nz;
-  logic signed [2*DX_W-1:0] prod_dx_dx;
-  logic signed [2*DX_W-1:0] prod_dz_dz;
+  assign dx = prod_scale_x[DIFF_W+SCALE_W-1:DX_CUT];
+  assign dz = prod_scale_z[DIFF_W+SCALE_W-1:DX_CUT];
 
-  always_ff @(posedge clk) begin
-    sin_s6 <= desc_q.beam[side_q[ST_DX].beam].dir_sin;
-    cos_s6 <= desc_q.beam[side_q[ST_DX].beam].dir_cos;
-  end
-
-  kdb_setup_mul #(
-      .A_W(DX_W),
-      .B_W(TRIG_W)
-  ) u_mul_dx_sin (
-      .clk(clk),
-      .a_i(dx_q),
-      .b_i(sin_s6),
-      .p_o(prod_dx_sin)
-  );
-
-  kdb_setup_mul #(
-      .A_W(DX_W),
-      .B_W(TRIG_W)
-  ) u_mul_dz_cos (
-      .clk(clk),
-      .a_i(dz_q),
-      .b_i(cos_s6),
-      .p_o(prod_dz_cos)
-  );
-
-  kdb_setup_mul #(
-      .A_W(DX_W),
-      .B_W(TRIG_W)
-  ) u_mul_dz_sin (
-      .clk(clk),
-      .a_i(dz_q),
-      .b_i(sin_s6),
-      .p_o(prod_dz_sin)
-  );
-
-  kdb_setup_mul #(
-      .A_W(DX_W),
-      .B_W(TRIG_W)
-  ) u_mul_dx_cos (
-      .clk(clk),
-      .a_i(dx_q),
-      .b_i(cos_s6),
-      .p_o(prod_dx_cos)
-  );
-
-  kdb_setup_mul #(
-      .A_W(DX_W),
-      .B_W(TRIG_W)
-  ) u_mul_dx_nx (
-      .clk(clk),
-      .a_i(dx_q),
-      .b_i(side_q[ST_DX+1].nx),
-      .p_o(prod_dx_nx)
-  );
-
-  kdb_setup_mul #(
-      .A_W(DX_W),
-      .B_W(TRIG_W)
-  ) u_mul_dz_nz (
-      .clk(clk),
-      .a_i(dz_q),
-      .b_i(side_q[ST_DX+1].nz),
-      .p_o(prod_dz_nz)
-  );
-
-  kdb_setup_mul #(
-      .A_W(DX_W),
-      .B_W(DX_W)
-  ) u_mul_dx_dx (
-      .clk(clk),
-      .a_i(dx_q),
-      .b_i(dx_q),
-      .p_o(prod_dx_dx)
-  );
-
-  kdb_setup_mul #(
-      .A_W(DX_W),
-      .B_W(DX_W)
-  ) u_mul_dz_dz (
-      .clk(clk),
-      .a_i(dz_q),
-      .b_i(dz_q),
-      .p_o(prod_dz_dz)
-  );
-
-  // Stages 9 and 10: round a, l, alpha and c
-  localparam int SQ_W = 2 * DX_W + 1;
-  localparam int ROT_CUT = 30;
-  localparam int SQ_CUT = 33;
-  localparam int CARRY_W = 2;
-  localparam int ROT_LO_W = ROT_CUT + CARRY_W;
-  localparam int SQ_LO_W = SQ_CUT + CARRY_W;
-  localparam int SQ_HI_W = SQ_W - SQ_CUT;
-
-  // The low sums carry into the high sums a cycle later, and their
-  // rounded-away bits are left unused
-  logic signed [DX_W+TRIG_W-1:0] not_dx_cos;
+  // Rotation, normal and square sums, rounded inside the dot products
+  logic signed [TRIG_W-1:0] sin_rot;
+  logic signed [TRIG_W-1:0] cos_rot;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ROT_LO_W-1:0] a_lo;
-  logic [ROT_LO_W-1:0] lat_lo;
-  logic [ROT_LO_W-1:0] alpha_lo;
-  logic [SQ_LO_W-1:0] c_lo;
+  logic signed [ROT_W:0] a_sum;
+  logic signed [ROT_W:0] lat_sum;
+  logic signed [ROT_W:0] alpha_sum;
+  logic signed [SQ_W-1:0] c_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [LRAW_W-1:0] a_hi_q;
-  logic signed [LRAW_W-1:0] lat_hi_q;
-  logic signed [LRAW_W-1:0] alpha_hi_q;
-  logic [SQ_HI_W-1:0] c_hi_q;
-  logic [CARRY_W-1:0] a_carry_q;
-  logic [CARRY_W-1:0] lat_carry_q;
-  logic [CARRY_W-1:0] alpha_carry_q;
-  logic [CARRY_W-1:0] c_carry_q;
-  logic [SQ_CUT-17:0] c_lo_q;
-  logic signed [LRAW_W-1:0] a_raw_q;
-  logic signed [LRAW_W-1:0] lat_raw_q;
-  logic signed [LRAW_W-1:0] alpha_raw_q;
-  logic [SQ_W-17:0] c_raw_q;
-
-  // The difference for l adds the complement and one
-  assign not_dx_cos = ~prod_dx_cos;
-
-  assign a_lo = ROT_LO_W'(prod_dx_sin[ROT_CUT-1:0]) + ROT_LO_W'(prod_dz_cos[ROT_CUT-1:0])
-              + ROT_LO_W'(1 <<< 29);
-  assign lat_lo = ROT_LO_W'(prod_dz_sin[ROT_CUT-1:0]) + ROT_LO_W'(not_dx_cos[ROT_CUT-1:0])
-                + ROT_LO_W'((1 <<< 29) + 1);
-  assign alpha_lo = ROT_LO_W'(prod_dx_nx[ROT_CUT-1:0]) + ROT_LO_W'(prod_dz_nz[ROT_CUT-1:0])
-                  + ROT_LO_W'(1 <<< 29);
-  assign c_lo = SQ_LO_W'(prod_dx_dx[SQ_CUT-1:0]) + SQ_LO_W'(prod_dz_dz[SQ_CUT-1:0])
-              + SQ_LO_W'(1 <<< 15);
 
   always_ff @(posedge clk) begin
-    a_hi_q        <= LRAW_W'(prod_dx_sin >>> ROT_CUT) + LRAW_W'(prod_dz_cos >>> ROT_CUT);
-    lat_hi_q      <= LRAW_W'(prod_dz_sin >>> ROT_CUT) + LRAW_W'(not_dx_cos >>> ROT_CUT);
-    alpha_hi_q    <= LRAW_W'(prod_dx_nx >>> ROT_CUT) + LRAW_W'(prod_dz_nz >>> ROT_CUT);
-    c_hi_q        <= SQ_HI_W'(prod_dx_dx >>> SQ_CUT) + SQ_HI_W'(prod_dz_dz >>> SQ_CUT);
-    a_carry_q     <= a_lo[ROT_CUT+:CARRY_W];
-    lat_carry_q   <= lat_lo[ROT_CUT+:CARRY_W];
-    alpha_carry_q <= alpha_lo[ROT_CUT+:CARRY_W];
-    c_carry_q     <= c_lo[SQ_CUT+:CARRY_W];
-    c_lo_q        <= c_lo[SQ_CUT-1:16];
+    sin_rot <= desc_q.beam[side_q[ST_DX-1].beam].dir_sin;
+    cos_rot <= desc_q.beam[side_q[ST_DX-1].beam].dir_cos;
   end
 
-  always_ff @(posedge clk) begin
-    a_raw_q     <= a_hi_q + LRAW_W'(a_carry_q);
-    lat_raw_q   <= lat_hi_q + LRAW_W'(lat_carry_q);
-    alpha_raw_q <= alpha_hi_q + LRAW_W'(alpha_carry_q);
-    c_raw_q     <= {c_hi_q + SQ_HI_W'(c_carry_q), c_lo_q};
-  end
+  kdb_setup_mul #(
+      .A_W  (DX_W),
+      .B_W  (TRIG_W),
+      .PAIRS(2),
+      .ROUND(ROT_CUT)
+  ) u_dot_a (
+      .clk(clk),
+      .a_i({dz, dx}),
+      .b_i({cos_rot, sin_rot}),
+      .p_o(a_sum)
+  );
 
-  // Stage 11: saturate, and start the aperture product
+  kdb_setup_mul #(
+      .A_W  (DX_W),
+      .B_W  (TRIG_W),
+      .PAIRS(2),
+      .SUB  (1'b1),
+      .ROUND(ROT_CUT)
+  ) u_dot_lat (
+      .clk(clk),
+      .a_i({dx, dz}),
+      .b_i({cos_rot, sin_rot}),
+      .p_o(lat_sum)
+  );
+
+  kdb_setup_mul #(
+      .A_W  (DX_W),
+      .B_W  (TRIG_W),
+      .PAIRS(2),
+      .ROUND(ROT_CUT)
+  ) u_dot_alpha (
+      .clk(clk),
+      .a_i({dz, dx}),
+      .b_i({side_q[ST_DX].nz, side_q[ST_DX].nx}),
+      .p_o(alpha_sum)
+  );
+
+  kdb_setup_mul #(
+      .A_W  (DX_W),
+      .B_W  (DX_W),
+      .PAIRS(2),
+      .ROUND(SQ_CUT)
+  ) u_dot_c (
+      .clk(clk),
+      .a_i({dz, dx}),
+      .b_i({dz, dx}),
+      .p_o(c_sum)
+  );
+
+  // Saturate a, alpha and c, and start the aperture product
+  logic signed [LRAW_W-1:0] a_raw;
+  logic signed [LRAW_W-1:0] lat_raw;
+  logic signed [LRAW_W-1:0] alpha_raw;
+  logic [SQ_W-SQ_CUT-1:0] c_raw;
   logic signed [GEO_W-1:0] a_sat;
   logic signed [GEO_W-1:0] alpha_sat;
   logic [C_W-1:0] c_sat;
-  logic signed [APER_W-1:0] aper_factor;
-  logic signed [LRAW_W+APER_W-1:0] prod_aper;
+
+  assign a_raw     = a_sum[ROT_W:ROT_CUT];
+  assign lat_raw   = lat_sum[ROT_W:ROT_CUT];
+  assign alpha_raw = alpha_sum[ROT_W:ROT_CUT];
+  assign c_raw     = c_sum[SQ_W-1:SQ_CUT];
 
   localparam logic signed [LRAW_W-1:0] GEO_MAX = LRAW_W'((64'sd1 <<< (GEO_W - 1)) - 64'sd1);
   localparam logic signed [LRAW_W-1:0] GEO_MIN = -LRAW_W'(64'sd1 <<< (GEO_W - 1));
 
   always_comb begin
-    a_sat = GEO_W'(a_raw_q);
-    if (a_raw_q > GEO_MAX) begin
+    a_sat = GEO_W'(a_raw);
+    if (a_raw > GEO_MAX) begin
       a_sat = GEO_W'(GEO_MAX);
-    end else if (a_raw_q < GEO_MIN) begin
+    end else if (a_raw < GEO_MIN) begin
       a_sat = GEO_W'(GEO_MIN);
     end
 
-    alpha_sat = GEO_W'(alpha_raw_q);
-    if (alpha_raw_q > GEO_MAX) begin
+    alpha_sat = GEO_W'(alpha_raw);
+    if (alpha_raw > GEO_MAX) begin
       alpha_sat = GEO_W'(GEO_MAX);
-    end else if (alpha_raw_q < GEO_MIN) begin
+    end else if (alpha_raw < GEO_MIN) begin
       alpha_sat = GEO_W'(GEO_MIN);
     end
 
-    c_sat = (|c_raw_q[SQ_W-17:C_W]) ? '1 : c_raw_q[C_W-1:0];
+    c_sat = (|c_raw[SQ_W-SQ_CUT-1:C_W]) ? '1 : c_raw[C_W-1:0];
   end
 
-  assign aper_factor = aper_factor_q;
+  // The aperture product carries the rounding of lambda, which the fixed window
+  // index takes back out
+  logic signed [APROD_W-1:0] prod_aper;
 
   kdb_setup_mul #(
-      .A_W(LRAW_W),
-      .B_W(APER_W)
+      .A_W  (LRAW_W),
+      .B_W  (APER_W),
+      .ROUND(LAMBDA_CUT)
   ) u_mul_aper (
       .clk(clk),
-      .a_i(lat_raw_q),
-      .b_i(aper_factor),
+      .a_i(lat_raw),
+      .b_i(aper_factor_q),
       .p_o(prod_aper)
   );
 
-  // Stage 14: lambda, or the fixed window index and aperture
-  localparam int APROD_W = LRAW_W + APER_W;
-  localparam int LAMBDA_CUT = 18;
-  localparam int LAMBDA_RAW_W = APROD_W - LAMBDA_CUT;
+  // Register lambda and the fixed window index, then saturate and clamp them
+  localparam logic signed [APROD_W-1:0] NU_HALF = APROD_W'(1) <<< (LAMBDA_CUT - 1);
+  localparam logic signed [APROD_W-1:0] NU_EDGE = APROD_W'(1) <<< 47;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [APROD_W-1:0] lambda_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [LAMBDA_RAW_W-1:0] lambda_raw;
+  logic signed [LAMBDA_RAW_W-1:0] lambda_raw_q;
+  logic signed [NU_INDEX_W-1:0] nu_index_q;
+  logic nu_inside_q;
+  logic nu_below;
   logic signed [LAT_W-1:0] lambda_sat;
-  logic signed [APROD_W-42:0] nu_index;
   logic [WIN_IDX_W-1:0] nu_idx;
-  logic nu_inside;
 
-  assign lambda_sum = prod_aper + APROD_W'(1 <<< (LAMBDA_CUT - 1));
-  assign lambda_raw = lambda_sum[APROD_W-1:LAMBDA_CUT];
-  assign nu_index   = prod_aper[APROD_W-1:41] + (APROD_W - 41)'(64);
-  assign nu_inside  = prod_aper <= (APROD_W'(1) <<< 47) && prod_aper >= -(APROD_W'(1) <<< 47);
+  assign nu_below = prod_aper[NU_CUT-1:LAMBDA_CUT-1] == '0;
+
+  always_ff @(posedge clk) begin
+    lambda_raw_q <= prod_aper[APROD_W-1:LAMBDA_CUT];
+    nu_index_q   <= prod_aper[APROD_W-1:NU_CUT] + NU_INDEX_W'(nu_below ? WIN_ENTRIES / 2 - 1 : WIN_ENTRIES / 2);
+    nu_inside_q  <= prod_aper <= NU_EDGE + NU_HALF && prod_aper >= NU_HALF - NU_EDGE;
+  end
 
   localparam logic signed [LAMBDA_RAW_W-1:0] LAMBDA_MAX = LAMBDA_RAW_W'((64'sd1 <<< (LAT_W - 1)) - 64'sd1);
   localparam logic signed [LAMBDA_RAW_W-1:0] LAMBDA_MIN = -LAMBDA_RAW_W'(64'sd1 <<< (LAT_W - 1));
 
   always_comb begin
-    lambda_sat = LAT_W'(lambda_raw);
-    if (lambda_raw > LAMBDA_MAX) begin
+    lambda_sat = LAT_W'(lambda_raw_q);
+    if (lambda_raw_q > LAMBDA_MAX) begin
       lambda_sat = LAT_W'(LAMBDA_MAX);
-    end else if (lambda_raw < LAMBDA_MIN) begin
+    end else if (lambda_raw_q < LAMBDA_MIN) begin
       lambda_sat = LAT_W'(LAMBDA_MIN);
     end
 
-    if (nu_index < 0) begin
+    if (nu_index_q < 0) begin
       nu_idx = '0;
-    end else if (nu_index > (APROD_W - 41)'(WIN_ENTRIES - 1)) begin
+    end else if (nu_index_q > NU_INDEX_W'(WIN_ENTRIES - 1)) begin
       nu_idx = WIN_IDX_W'(WIN_ENTRIES - 1);
     end else begin
-      nu_idx = WIN_IDX_W'(nu_index);
+      nu_idx = WIN_IDX_W'(nu_index_q);
     end
   end
 
@@ -568,8 +480,6 @@ module kdb_ctx_setup
   logic signed [ODD_W-1:0] odd_q;
   logic [ROOT_W:0] d0_full;
   logic signed [2*ODD_W-1:0] odd_sq;
-  logic signed [C_W+1:0] e0_full;
-  logic signed [C_W+1:0] e0_q;
 
   assign d0_full = ({1'b0, root} + 1'b1) >> 1;
 
@@ -587,10 +497,26 @@ module kdb_ctx_setup
       .p_o(odd_sq)
   );
 
-  assign e0_full = (C_W + 2)'({1'b0, side_q[ST_E0].c}) - ((C_W + 2)'(odd_sq) <<< 6);
+  // E0 = c - 64 odd^2, low half with its borrow first
+  localparam int E0_W = C_W + 2;
+  localparam int E0_LOW_W = E0_W / 2;
+
+  logic [E0_W-1:0] c_ext;
+  logic [E0_W-1:0] odd_sq_ext;
+  logic [E0_LOW_W:0] e0_low_q;
+  logic [E0_W-E0_LOW_W-1:0] e0_high_q;
+  logic signed [E0_W-1:0] e0_q;
+
+  assign c_ext      = E0_W'({1'b0, side_q[ST_E0].c});
+  assign odd_sq_ext = E0_W'(odd_sq) << 6;
 
   always_ff @(posedge clk) begin
-    e0_q <= e0_full;
+    e0_low_q  <= {1'b0, c_ext[E0_LOW_W-1:0]} - {1'b0, odd_sq_ext[E0_LOW_W-1:0]};
+    e0_high_q <= c_ext[E0_W-1:E0_LOW_W] - odd_sq_ext[E0_W-1:E0_LOW_W];
+  end
+
+  always_ff @(posedge clk) begin
+    e0_q <= {e0_high_q - (E0_W - E0_LOW_W)'(e0_low_q[E0_LOW_W]), e0_low_q[E0_LOW_W-1:0]};
   end
 
   // Sideband and late results along the pipeline
@@ -600,13 +526,13 @@ module kdb_ctx_setup
 
     side_q[ST_BETA+1].beta         <= beta_sat;
 
-    side_q[ST_SAT+1].a             <= a_sat;
-    side_q[ST_SAT+1].alpha         <= alpha_sat;
-    side_q[ST_SAT+1].c             <= c_sat;
+    side_q[ST_GEO+1].a             <= a_sat;
+    side_q[ST_GEO+1].alpha         <= alpha_sat;
+    side_q[ST_GEO+1].c             <= c_sat;
 
-    side_q[ST_APER+1].lat          <= desc_q.ap_mode ? '0 : lambda_sat;
-    side_q[ST_APER+1].fixed_active <= desc_q.ap_mode && nu_inside;
-    side_q[ST_APER+1].fixed_idx    <= desc_q.ap_mode ? nu_idx : '0;
+    side_q[ST_LAMBDA+1].lat          <= desc_q.ap_mode ? '0 : lambda_sat;
+    side_q[ST_LAMBDA+1].fixed_active <= desc_q.ap_mode && nu_inside_q;
+    side_q[ST_LAMBDA+1].fixed_idx    <= desc_q.ap_mode ? nu_idx : '0;
 
     side_q[ST_ROOT+1].d0           <= ((d0_full >> D_W) != '0) ? '1 : D_W'(d0_full);
   end
