@@ -38,7 +38,10 @@ module kdb_delay_engine
   localparam int QUOT_W = DIV_STEPS;
   localparam int REM_W = IDX_W + DIV_STEPS;
   localparam int DIV_LAST = 2 + DIV_STEPS;
-  localparam int HOLD_FIRST = 5;
+  localparam int SUM_LO = 19;
+  localparam int TRY_MID = 24;
+  localparam int TRY_LAST = 6;
+  localparam int HOLD_FIRST = TRY_LAST + 2;
   localparam int WIN_MID = WIN_ENTRIES / 2;
 
   // Two constant sets and the running state sit in flops, 3,616 bits a lane and about
@@ -79,7 +82,7 @@ module kdb_delay_engine
     g_1     <= state_g_q[visit_slot_i];
   end
 
-  // Stage 2: partial sums of every trial step, facing term, start of the window division
+  // Stage 2: carry-save sum of the error step, facing term, start of the window division
   typedef struct packed {
     logic                  enabled;
     logic                  dax_b;
@@ -113,8 +116,10 @@ module kdb_delay_engine
   logic        [        LAT_W-1:0] mag_1;
   logic        [        REM_W-1:0] dividend_1;
   logic        [          D_W-1:0] d_2;
-  logic signed [       STEP_W-1:0] sum_2;
-  logic signed [       MULT_W-1:0] mult_2       [      STEPS];
+  logic        [       STEP_W-1:0] step_e_1;
+  logic        [       STEP_W-1:0] step_a_1;
+  logic        [       STEP_W-1:0] save_2;
+  logic        [       STEP_W-1:0] carry_2;
   logic        [         G_LO_W:0] g_lo_2;
   logic        [FACE_W-G_LO_W-1:0] g_hi_2;
   logic signed [       FACE_W-1:0] beta_1;
@@ -128,6 +133,8 @@ module kdb_delay_engine
   // Cut to the remainder width, which holds every dividend that is not over
   assign dividend_1   = REM_W'(mag_1 >> 2);
   assign beta_1       = FACE_W'(const_1.beta);
+  assign step_e_1     = STEP_W'(e_1);
+  assign step_a_1     = STEP_W'(const_1.a);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,11 +150,6 @@ module kdb_delay_engine
     late_2 <= '{enabled: const_1.enabled, dax_b: const_1.dax_b, d0: const_1.d0, e0: const_1.e0};
     alpha_2 <= const_1.alpha;
     d_2 <= d_1;
-    sum_2 <= STEP_W'(e_1) + STEP_W'(const_1.a) + step_common_i;
-    for (int k = 0; k < STEPS; k++) begin
-      mult_2[k] <= MULT_W'(k + STEP_MIN) * $signed(MULT_W'(d_1)) +
-          MULT_W'(((k + STEP_MIN) * (k + STEP_MIN - 1)) >>> 1);
-    end
     // Facing sum in two halves, the carry is added in stage 3
     g_lo_2 <= (G_LO_W + 1)'(g_1[G_LO_W-1:0]) + (G_LO_W + 1)'(beta_1[G_LO_W-1:0]);
     g_hi_2 <= g_1[FACE_W-1:G_LO_W] + beta_1[FACE_W-1:G_LO_W];
@@ -165,6 +167,13 @@ module kdb_delay_engine
     };
   end
 
+  // E + a + common in carry-save form
+  (* keep *)
+  always_ff @(posedge clk) begin
+    save_2  <= step_e_1 ^ step_a_1 ^ step_common_i;
+    carry_2 <= ((step_e_1 & step_a_1) | (step_e_1 & step_common_i) | (step_a_1 & step_common_i)) << 1;
+  end
+
   // Stages 3 to 9: one compare and subtract of the window division each
   for (genvar k = 1; k <= DIV_STEPS; k++) begin : g_div
     logic [REM_W-1:0] divisor;
@@ -180,62 +189,124 @@ module kdb_delay_engine
     end
   end
 
-  // Stage 3: trial errors and positions
-  logic                     go_3;
-  logic                     first_3;
-  logic        [SLOT_W-1:0] slot_3;
-  late_t                    late_3;
-  logic signed [STEP_W-1:0] e_try_3  [STEPS];
-  logic        [   D_W-1:0] d_try_3  [STEPS];
-  logic                     nonpos_3 [STEPS];
-  logic signed [FACE_W-1:0] g_3;
-  logic                     inside_3;
-  logic signed [FACE_W-1:0] g_sum_2;
+  // Stages 3 to 6: error sum, trial products and trial errors. Each stage adds two
+  // operands of at most 19 bits, and the carries between the parts wait a stage.
+  typedef struct packed {
+    logic                     first;
+    logic [SLOT_W-1:0]        slot;
+    late_t                    late;
+    logic                     in_aperture;
+    logic signed [FACE_W-1:0] g;
+  } track_t;
+
+  logic                       go_q    [3:TRY_LAST];
+  track_t                     track_q [3:TRY_LAST];
+  logic        [     D_W-1:0] d_3;
+  logic        [     D_W-1:0] d_4;
+  logic        [     D_W-1:0] d_5;
+  logic signed [  FACE_W-1:0] g_sum_2;
+  logic        [    SUM_LO:0] sum_lo_3;
+  logic        [STEP_W-SUM_LO-1:0] sum_hi_3;
+  logic        [  STEP_W-1:0] sum_4;
+  logic signed [  MULT_W-1:0] mult_4  [STEPS];
+  logic        [TRY_MID-9:0]  part_lo_5[STEPS];
+  logic        [STEP_W-TRY_MID-1:0] part_hi_5[STEPS];
+  logic        [         8:0] sum_low_5;
+  logic        [         8:0] sum_low_6;
+  logic        [STEP_W-10:0]  e_try_6 [STEPS];
+  logic        [     D_W-1:0] d_try_6 [STEPS];
+  logic                       nonpos_6[STEPS];
 
   assign g_sum_2 = {g_hi_2 + (FACE_W - G_LO_W)'(g_lo_2[G_LO_W]), g_lo_2[G_LO_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      go_3 <= 1'b0;
+      for (int k = 3; k <= TRY_LAST; k++) go_q[k] <= 1'b0;
     end else begin
-      go_3 <= go_2;
+      go_q[3] <= go_2;
+      for (int k = 3; k < TRY_LAST; k++) go_q[k+1] <= go_q[k];
     end
   end
 
   always_ff @(posedge clk) begin
-    first_3 <= first_2;
-    slot_3  <= slot_2;
-    late_3  <= late_2;
+    track_q[3] <= '{
+        first: first_2,
+        slot: slot_2,
+        late: late_2,
+        in_aperture: inside_2,
+        g: first_2 ? FACE_W'(alpha_2) <<< 1 : g_sum_2
+    };
+    for (int k = 3; k < TRY_LAST; k++) track_q[k+1] <= track_q[k];
+    d_3 <= d_2;
+    d_4 <= d_3;
+    d_5 <= d_4;
+    sum_low_6 <= sum_low_5;
     for (int k = 0; k < STEPS; k++) begin
-      e_try_3[k]  <= sum_2 - (STEP_W'(mult_2[k]) <<< 9);
-      d_try_3[k]  <= d_2 + D_W'(k + STEP_MIN);
-      nonpos_3[k] <= $signed(32'(d_2)) + (k + STEP_MIN) <= 0;
+      d_try_6[k]  <= d_5 + D_W'(k + STEP_MIN);
+      nonpos_6[k] <= $signed(32'(d_5)) + (k + STEP_MIN) <= 0;
     end
-    g_3      <= first_2 ? FACE_W'(alpha_2) <<< 1 : g_sum_2;
-    inside_3 <= inside_2;
   end
 
-  // Stage 4: pick the largest step that keeps E non-negative, update the state
+  // The keep attribute on these blocks and on stage 2 holds each register where it
+  // is written. Synthesis would otherwise move the trial products and part sums into
+  // the adders behind them and build the whole add in one cycle.
+  (* keep *)
+  always_ff @(posedge clk) begin
+    sum_lo_3 <= (SUM_LO + 1)'(save_2[SUM_LO-1:0]) + (SUM_LO + 1)'(carry_2[SUM_LO-1:0]);
+    sum_hi_3 <= save_2[STEP_W-1:SUM_LO] + carry_2[STEP_W-1:SUM_LO];
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    sum_4 <= {sum_hi_3 + (STEP_W - SUM_LO)'(sum_lo_3[SUM_LO]), sum_lo_3[SUM_LO-1:0]};
+    for (int k = 0; k < STEPS; k++) begin
+      mult_4[k] <= MULT_W'(k + STEP_MIN) * $signed(MULT_W'(d_3)) +
+          MULT_W'(((k + STEP_MIN) * (k + STEP_MIN - 1)) >>> 1);
+    end
+  end
+
+  // Trial errors E + a + common - 512 mult, from bit 9 up in two parts
+  (* keep *)
+  always_ff @(posedge clk) begin
+    sum_low_5 <= sum_4[8:0];
+    for (int k = 0; k < STEPS; k++) begin
+      part_lo_5[k] <= {1'b0, sum_4[TRY_MID-1:9]} - {1'b0, mult_4[k][TRY_MID-10:0]};
+      part_hi_5[k] <= sum_4[STEP_W-1:TRY_MID] - (STEP_W - TRY_MID)'(mult_4[k] >>> (TRY_MID - 9));
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < STEPS; k++) begin
+      e_try_6[k] <= {part_hi_5[k] - (STEP_W - TRY_MID)'(part_lo_5[k][TRY_MID-9]),
+                     part_lo_5[k][TRY_MID-10:0]};
+    end
+  end
+
+  // Stage 7: pick the largest step that keeps E non-negative, update the state
+  track_t                          track_6;
   logic        [$clog2(STEPS)-1:0] pick;
   logic        [          D_W-1:0] d_new;
   logic signed [          E_W-1:0] e_new;
 
+  assign track_6 = track_q[TRY_LAST];
+
   always_comb begin
     pick = '0;
     for (int k = 1; k < STEPS; k++) begin
-      if (nonpos_3[k] || !e_try_3[k][STEP_W-1]) begin
+      if (nonpos_6[k] || !e_try_6[k][STEP_W-10]) begin
         pick = ($clog2(STEPS))'(k);
       end
     end
-    d_new = first_3 ? late_3.d0 : d_try_3[pick];
-    e_new = first_3 ? late_3.e0 : E_W'(e_try_3[pick]);
+    d_new = track_6.first ? track_6.late.d0 : d_try_6[pick];
+    e_new = track_6.first ? track_6.late.e0 : E_W'({e_try_6[pick], sum_low_6});
   end
 
   always_ff @(posedge clk) begin
-    if (go_3) begin
-      state_d_q[slot_3] <= d_new;
-      state_e_q[slot_3] <= e_new;
-      state_g_q[slot_3] <= g_3;
+    if (go_q[TRY_LAST]) begin
+      state_d_q[track_6.slot] <= d_new;
+      state_e_q[track_6.slot] <= e_new;
+      state_g_q[track_6.slot] <= track_6.g;
     end
   end
 
@@ -247,32 +318,32 @@ module kdb_delay_engine
     logic              otherwise;
   } hold_t;
 
-  logic                  go_4;
-  hold_t                 hold_4;
-  logic signed [E_W-1:0] e_4;
-  logic                  limited_4;
+  logic                  go_7;
+  hold_t                 hold_7;
+  logic signed [E_W-1:0] e_7;
+  logic                  limited_7;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      go_4 <= 1'b0;
+      go_7 <= 1'b0;
     end else begin
-      go_4 <= go_3;
+      go_7 <= go_q[TRY_LAST];
     end
   end
 
   always_ff @(posedge clk) begin
-    hold_4 <= '{
-        first: first_3,
-        slot: slot_3,
+    hold_7 <= '{
+        first: track_6.first,
+        slot: track_6.slot,
         d: d_new,
-        dax_b: late_3.dax_b,
-        otherwise: late_3.enabled && inside_3 && g_3 > 0
+        dax_b: track_6.late.dax_b,
+        otherwise: track_6.late.enabled && track_6.in_aperture && track_6.g > 0
     };
-    e_4 <= e_new;
-    limited_4 <= !first_3 && (pick == '0 || pick == ($clog2(STEPS))'(STEPS - 1));
+    e_7 <= e_new;
+    limited_7 <= !track_6.first && (pick == '0 || pick == ($clog2(STEPS))'(STEPS - 1));
   end
 
-  // Stages 5 to 8: hold the new delay index until the window division is done
+  // Stage 8: hold the new delay index until the window division is done
   logic  go_hold[HOLD_FIRST:DIV_LAST-1];
   hold_t hold_q [HOLD_FIRST:DIV_LAST-1];
 
@@ -280,13 +351,13 @@ module kdb_delay_engine
     if (!rst_n) begin
       for (int k = HOLD_FIRST; k < DIV_LAST; k++) go_hold[k] <= 1'b0;
     end else begin
-      go_hold[HOLD_FIRST] <= go_4;
+      go_hold[HOLD_FIRST] <= go_7;
       for (int k = HOLD_FIRST + 1; k < DIV_LAST; k++) go_hold[k] <= go_hold[k-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    hold_q[HOLD_FIRST] <= hold_4;
+    hold_q[HOLD_FIRST] <= hold_7;
     for (int k = HOLD_FIRST + 1; k < DIV_LAST; k++) hold_q[k] <= hold_q[k-1];
   end
 
@@ -400,9 +471,9 @@ module kdb_delay_engine
 
   a_invariant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      go_4 && !hold_4.first && !limited_4 |->
-      (hold_4.d == '0 ? e_4 < 0 : (e_4 >= 0 && e_4 < $signed(
-      E_W'({hold_4.d, 9'b0})
+      go_7 && !hold_7.first && !limited_7 |->
+      (hold_7.d == '0 ? e_7 < 0 : (e_7 >= 0 && e_7 < $signed(
+      E_W'({hold_7.d, 9'b0})
   ))))
   else $error("delay error term out of range after an update");
 
