@@ -18,6 +18,7 @@ LANES = CHANNELS * CFG_BEAMS // dm.SLOTS
 HEADER = 0xA5A5A5A5
 TRAILER = 0x5A5A5A5A
 SETUP_LIMIT = 700
+TOP_HOLDOFF = 256
 
 
 def flat_array(total, pitch, position):
@@ -43,6 +44,9 @@ def fit_holdoff(probe):
     """Hold-off suited to the probe: the largest active delay plus the top guard."""
     dm.encode(probe, CFG_BEAMS)
     probe.table = dm.context_table(probe, CHANNELS, CFG_BEAMS)
+    if getattr(probe, "fixed_holdoff", None):
+        probe.holdoff = probe.fixed_holdoff
+        return True
     tau = dm.geometric(probe, probe.table["chan"], probe.table["beam"])
     n = np.arange(probe.depth)[:, None, None]
     delta = (tau - n)[dm.otherwise_active(probe, probe.table)]
@@ -139,6 +143,16 @@ def directed_probes():
     origin = [(elems[0][j], 0.0) for j in (10, 27, 40, 57)]
     probes.append(make_probe(elems, origin, [0.0] * 4, [0] * 4, 8, 1562.5, 4, depth=1024,
                              fnum=1.5, name="window ties"))
+
+    # Positions on the top of the buffer window and one above it: with the origin on
+    # an element and no steering D(n) = 8n, so t_b = 16 L - 145 gives P = P_hi(n + L)
+    elems = flat_array(128, 0.3, 0)
+    on = elems[0][32]
+    top = 16 * TOP_HOLDOFF - 145
+    p = make_probe(elems, [(on, 0.0)] * 4, [0.0] * 4, [top, top + 1, top - 1, 0], 8, 1540, 3,
+                   depth=512, fnum=1.0, name="window top")
+    p.fixed_holdoff = TOP_HOLDOFF
+    probes.append(p)
 
     # Convex R = 60 mm, 256 elements at 0.3 mm, one slice per position
     for position in range(4):
@@ -256,12 +270,13 @@ def main():
             check(setup_cycles < SETUP_LIMIT, f"line {i}: setup took {setup_cycles} cycles")
             step_notes += exp["step_out_of_range"]
 
-            # Accuracy against the float64 geometry, from the positions the design produced
+            # Accuracy against the float64 geometry, from the positions the design produced.
+            # The window top line clamps on purpose and stays out of the figures.
             pos_c = ((words.astype(np.int64) & 0x3FFFF) ^ 0x20000) - 0x20000
             pos_c = (pos_c + 1) * 16 + ((words.astype(np.int64) >> 18) & 15)
             pos_c = pos_c.reshape(exp["word"].shape)
             tau = dm.geometric(p, exp["chan"], exp["beam"])
-            sel = exp["otherwise"]
+            sel = exp["otherwise"] & (getattr(p, "fixed_holdoff", None) is None)
             err = np.abs(pos_c / 16.0 - tau)[sel]
             clamp = exp["clamped"][sel]
             miss = (err > 1 / 32) | clamp
@@ -308,6 +323,22 @@ def main():
                     ties = [int(np.sum(tie & (lam > 0))), int(np.sum(tie & (lam < 0)))]
                     note += f", {ties[0]} and {ties[1]} active exact quotients of positive and negative lambda"
                     check(min(ties) > 0, f"{p.name}: no exact quotient of both signs")
+                if p.name == "window top":
+                    n = np.arange(p.depth)[:, None, None]
+                    top = 16 * (n + p.holdoff - dm.WINDOW_HI) + 15
+                    x = p.table["c"] + n * p.table["a"] + 16384 * n * n
+                    pos = p.table["t_start"] + 8 * n + dm.delay_index(x)
+                    on_top = exp["otherwise"] & (pos == top)
+                    above = exp["otherwise"] & (pos == top + 1)
+                    counts = [int(np.sum(on_top)), int(np.sum(on_top & ~exp["clamped"])),
+                              int(np.sum(above)), int(np.sum(above & exp["clamped"]))]
+                    note += (f", {counts[0]} active reads exactly on the window top ({counts[1]} "
+                             f"left unclamped), {counts[2]} one above it ({counts[3]} clamped), "
+                             f"{exp['clamp_events']} clamp events")
+                    check(counts[0] > 0 and counts[1] == counts[0],
+                          f"{p.name}: no unclamped read on the window top")
+                    check(counts[2] > 0 and counts[3] == counts[2] and exp["clamp_events"] > 0,
+                          f"{p.name}: no clamped and flagged read above the window top")
                 if p.name.startswith("convex R60"):
                     edge = int(np.max(np.where(act, pos_c / 16.0 - np.arange(p.depth)[:, None, None],
                                                -1e9)))
