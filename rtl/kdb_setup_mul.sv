@@ -16,8 +16,8 @@ module kdb_setup_mul #(
 
   // The result is a0 b0, plus or minus (SUB) a1 b1 with two pairs, plus 2^(ROUND-1)
   // for a nonzero ROUND, so that a shift by ROUND rounds half up. Operands split
-  // into 12-bit unsigned limbs and a signed top limb of up to 13 bits.
-  localparam int LIMB_W = 12;
+  // into 11-bit unsigned limbs and a signed top limb of up to 12 bits.
+  localparam int LIMB_W = 11;
   localparam int A_LIMBS = (A_W - 2) / LIMB_W + 1;
   localparam int B_LIMBS = (B_W - 2) / LIMB_W + 1;
   localparam int PRODUCTS = A_LIMBS * B_LIMBS;
