@@ -189,8 +189,10 @@ module kdb_delay_engine
     end
   end
 
-  // Stages 3 to 6: error sum, trial products and trial errors. Each stage adds two
-  // operands of at most 19 bits, and the carries between the parts wait a stage.
+  // Stages 3 to 6: error sum, trial products and trial errors. The error is added in
+  // parts of at most 19 bits, and the carry between two parts waits a stage. The new
+  // state is written in stage 7, before the slot comes round again eight cycles
+  // after its read.
   typedef struct packed {
     logic                     first;
     logic [SLOT_W-1:0]        slot;
