@@ -84,10 +84,8 @@ module kdb_delay_engine
 
   // Stage 2: carry-save sum of the error step, facing term, start of the window division
   typedef struct packed {
-    logic                  enabled;
-    logic                  dax_b;
-    logic [D_W-1:0]        d0;
-    logic signed [E_W-1:0] e0;
+    logic enabled;
+    logic dax_b;
   } late_t;
 
   // Window division of |lambda| by 4n. The two low bits of |lambda| only add to the
@@ -118,6 +116,7 @@ module kdb_delay_engine
   logic        [          D_W-1:0] d_2;
   logic        [       STEP_W-1:0] step_e_1;
   logic        [       STEP_W-1:0] step_a_1;
+  logic        [       STEP_W-1:0] step_common_1;
   logic        [       STEP_W-1:0] save_2;
   logic        [       STEP_W-1:0] carry_2;
   logic        [         G_LO_W:0] g_lo_2;
@@ -133,8 +132,11 @@ module kdb_delay_engine
   // Cut to the remainder width, which holds every dividend that is not over
   assign dividend_1   = REM_W'(mag_1 >> 2);
   assign beta_1       = FACE_W'(const_1.beta);
-  assign step_e_1     = STEP_W'(e_1);
-  assign step_a_1     = STEP_W'(const_1.a);
+  // The first visit of a line starts the error sum from E0 with a zero step, and
+  // stage 7 then takes the step of zero
+  assign step_e_1      = STEP_W'(step_first_i ? const_1.e0 : e_1);
+  assign step_a_1      = step_first_i ? '0 : STEP_W'(const_1.a);
+  assign step_common_1 = step_first_i ? '0 : STEP_W'(step_common_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,9 +149,9 @@ module kdb_delay_engine
   always_ff @(posedge clk) begin
     first_2 <= step_first_i;
     slot_2 <= slot_1;
-    late_2 <= '{enabled: const_1.enabled, dax_b: const_1.dax_b, d0: const_1.d0, e0: const_1.e0};
+    late_2 <= '{enabled: const_1.enabled, dax_b: const_1.dax_b};
     alpha_2 <= const_1.alpha;
-    d_2 <= d_1;
+    d_2 <= step_first_i ? const_1.d0 : d_1;
     // Facing sum in two halves, the carry is added in stage 3
     g_lo_2 <= (G_LO_W + 1)'(g_1[G_LO_W-1:0]) + (G_LO_W + 1)'(beta_1[G_LO_W-1:0]);
     g_hi_2 <= g_1[FACE_W-1:G_LO_W] + beta_1[FACE_W-1:G_LO_W];
@@ -170,8 +172,8 @@ module kdb_delay_engine
   // E + a + common in carry-save form
   (* keep *)
   always_ff @(posedge clk) begin
-    save_2  <= step_e_1 ^ step_a_1 ^ step_common_i;
-    carry_2 <= ((step_e_1 & step_a_1) | (step_e_1 & step_common_i) | (step_a_1 & step_common_i)) << 1;
+    save_2  <= step_e_1 ^ step_a_1 ^ step_common_1;
+    carry_2 <= ((step_e_1 & step_a_1) | (step_e_1 & step_common_1) | (step_a_1 & step_common_1)) << 1;
   end
 
   // Stages 3 to 9: one compare and subtract of the window division each
@@ -191,14 +193,14 @@ module kdb_delay_engine
 
   // Stages 3 to 6: error sum, trial products and trial errors. The error is added in
   // parts of at most 19 bits, and the carry between two parts waits a stage. The new
-  // state is written in stage 7, before the slot comes round again eight cycles
-  // after its read.
+  // delay state is written in stage 7, before the slot comes round again eight
+  // cycles after its read.
   typedef struct packed {
     logic                     first;
     logic [SLOT_W-1:0]        slot;
     late_t                    late;
     logic                     in_aperture;
-    logic signed [FACE_W-1:0] g;
+    logic                     facing;
   } track_t;
 
   logic                       go_q    [3:TRY_LAST];
@@ -207,6 +209,7 @@ module kdb_delay_engine
   logic        [     D_W-1:0] d_4;
   logic        [     D_W-1:0] d_5;
   logic signed [  FACE_W-1:0] g_sum_2;
+  logic signed [  FACE_W-1:0] g_3;
   logic        [    SUM_LO:0] sum_lo_3;
   logic        [STEP_W-SUM_LO-1:0] sum_hi_3;
   logic        [  STEP_W-1:0] sum_4;
@@ -236,9 +239,11 @@ module kdb_delay_engine
         slot: slot_2,
         late: late_2,
         in_aperture: inside_2,
-        g: first_2 ? FACE_W'(alpha_2) <<< 1 : g_sum_2
+        facing: 1'b0
     };
     for (int k = 3; k < TRY_LAST; k++) track_q[k+1] <= track_q[k];
+    track_q[4].facing <= g_3 > 0;
+    g_3 <= first_2 ? FACE_W'(alpha_2) <<< 1 : g_sum_2;
     d_3 <= d_2;
     d_4 <= d_3;
     d_5 <= d_4;
@@ -300,15 +305,21 @@ module kdb_delay_engine
         pick = ($clog2(STEPS))'(k);
       end
     end
-    d_new = track_6.first ? track_6.late.d0 : d_try_6[pick];
-    e_new = track_6.first ? track_6.late.e0 : E_W'({e_try_6[pick], sum_low_6});
+    if (track_6.first) begin
+      pick = ($clog2(STEPS))'(-STEP_MIN);
+    end
+    d_new = d_try_6[pick];
+    e_new = E_W'({e_try_6[pick], sum_low_6});
   end
 
+  // The facing term is written in stage 4 and the delay state in stage 7
   always_ff @(posedge clk) begin
+    if (go_q[3]) begin
+      state_g_q[track_q[3].slot] <= g_3;
+    end
     if (go_q[TRY_LAST]) begin
       state_d_q[track_6.slot] <= d_new;
       state_e_q[track_6.slot] <= e_new;
-      state_g_q[track_6.slot] <= track_6.g;
     end
   end
 
@@ -339,7 +350,7 @@ module kdb_delay_engine
         slot: track_6.slot,
         d: d_new,
         dax_b: track_6.late.dax_b,
-        otherwise: track_6.late.enabled && track_6.in_aperture && track_6.g > 0
+        otherwise: track_6.late.enabled && track_6.in_aperture && track_6.facing
     };
     e_7 <= e_new;
     limited_7 <= !track_6.first && (pick == '0 || pick == ($clog2(STEPS))'(STEPS - 1));
