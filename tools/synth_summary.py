@@ -1,66 +1,143 @@
 #!/usr/bin/env python3
-# Summary of a synthesis run: slack, worst endpoint by unit, cells and macros
+# Summary of a synthesis run: slack, cells, flops and area by unit
 
 import re
 import sys
 from pathlib import Path
 
 MACROS = ("fakeram7_128x64", "fakeram7_2048x39")
+UNITS = (
+    ("delay generator", ("u_delay_gen",)),
+    ("context setup", ("u_ctx_setup",)),
+    ("line sequencer and registers", ("u_line_seq", "u_regs")),
+    ("sample buffer", ("u_sample_buf",)),
+    ("interpolation", ("u_interp_apod",)),
+    ("summation and cascade", ("u_beam_sum",)),
+    ("coherence", ("u_coherence",)),
+    ("baseband", ("u_baseband",)),
+)
+OTHER = "reset and top level"
+FLOP = re.compile(r"(ASYNC_)?DFF|SDF")
+
+NETLIST_LINE = re.compile(
+    r"\s*$|/\*.*\*/$|module |endmodule$|\s+(input|output|inout|wire|assign) |\s+\.|\s+\);$|\s{4}\S")
+INSTANCE = re.compile(r"  (\w+) (\\\S+ |[\w$\[\].]+) \($")
+
+
+def fail(text):
+    raise SystemExit(f"synthesis summary: {text}\n0 passed, 1 failed")
 
 
 def read(folder, name):
     path = folder / name
     if not path.exists() or path.stat().st_size == 0:
-        raise SystemExit(f"synthesis summary: {path} is missing or empty\n0 passed, 1 failed")
-    return path.read_text()
+        fail(f"{path} is missing or empty")
+    return path
 
 
 def number(text, key):
     match = re.search(rf"^{key}\s+(-?[\d.]+)", text, re.MULTILINE)
     if not match:
-        raise SystemExit(f"synthesis summary: no '{key}' in the results\n0 passed, 1 failed")
+        fail(f"no '{key}' in the results")
     return float(match.group(1))
+
+
+def unit_of(name):
+    parts = re.split(r"[./]", name.lstrip("\\"))
+    if parts[0] == "u_slice":
+        parts = parts[1:]
+    for unit, instances in UNITS:
+        if parts and parts[0] in instances:
+            return unit
+    return OTHER
+
+
+def cell_areas(text):
+    areas = {}
+    for line in text.splitlines():
+        if (not line.strip() or line.startswith("===")
+                or re.match(r"\s+\d+\s+(-|[\d.]+)\s+(ports|port bits|cells|submodules)$", line)
+                or re.match(r"\s+\d+\s+-\s+\S+$", line)
+                or re.match(r"\s+(Chip area for (top )?module '.+': |of which used for sequential elements: )[\d.]+", line)):
+            continue
+        match = re.match(r"\s+(\d+)\s+([\d.]+)\s+(\S+)$", line)
+        if not match:
+            fail(f"cannot read the cell usage line '{line}'")
+        count, area, cell = int(match.group(1)), float(match.group(2)), match.group(3)
+        if count:
+            areas[cell] = area / count
+    return areas
+
+
+def count_units(path, areas):
+    figures = {unit: {"cells": 0, "flops": 0, "macros": 0, "area": 0.0} for unit, _ in UNITS}
+    figures[OTHER] = {"cells": 0, "flops": 0, "macros": 0, "area": 0.0}
+    with path.open() as netlist:
+        for number_, line in enumerate(netlist, 1):
+            match = INSTANCE.match(line)
+            if not match:
+                if not NETLIST_LINE.match(line):
+                    fail(f"cannot read line {number_} of {path}: {line[:120]}")
+                continue
+            cell, name = match.group(1), match.group(2).strip()
+            if cell not in areas:
+                fail(f"no area for cell {cell} at line {number_} of {path}")
+            unit = figures[unit_of(name)]
+            unit["cells"] += 1
+            unit["area"] += areas[cell]
+            unit["flops"] += bool(FLOP.match(cell))
+            unit["macros"] += cell in MACROS
+    return figures
+
+
+def worst_by_unit(text):
+    worst = {}
+    count = 0
+    for line in text.splitlines():
+        if not line.strip():
+            continue
+        match = re.match(r"Endpoint (\S+), slack (-?[\d.]+), from (\S+)$", line)
+        if not match:
+            fail(f"cannot read the endpoint line '{line[:120]}'")
+        count += 1
+        name, slack = match.group(1), float(match.group(2))
+        unit = unit_of(name)
+        if unit not in worst or slack < worst[unit][0]:
+            worst[unit] = (slack, name, match.group(3))
+    if not count:
+        fail("no endpoints listed")
+    return worst, count, max(float(m) for m in re.findall(r"slack (-?[\d.]+)", text))
 
 
 def main():
     folder, top = Path(sys.argv[1]), sys.argv[2]
-    results = read(folder, "results.txt")
-    cells = read(folder, "cells.txt")
-    endpoints = read(folder, "endpoints.txt")
-    read(folder, f"{top}.v")
+    results = read(folder, "results.txt").read_text()
+    areas = cell_areas(read(folder, "cells.txt").read_text())
+    figures = count_units(read(folder, f"{top}.flat.v"), areas)
+    worst, listed, highest = worst_by_unit(read(folder, "endpoints.txt").read_text())
 
-    # Worst endpoint of each unit, by the first level of the flattened name
-    worst = {}
-    for line in endpoints.splitlines():
-        match = re.match(r"Endpoint (\S+), slack (-?[\d.]+), from (\S+)", line)
-        if not match:
-            continue
-        name, slack = match.group(1), float(match.group(2))
-        unit = name.split(".")[0] if "." in name else "(top)"
-        if re.match(r"u_slice$", unit) and name.count(".") > 1:
-            unit = name.split(".")[1]
-        if unit not in worst or slack < worst[unit][0]:
-            worst[unit] = (slack, name, match.group(3))
-    if not worst:
-        raise SystemExit("synthesis summary: no endpoints parsed\n0 passed, 1 failed")
-
-    macro_counts = {}
-    for macro in MACROS:
-        found = re.search(rf"^\s*(\d+)\s+[\d.]+\s+{macro}\s*$", cells, re.MULTILINE)
-        macro_counts[macro] = int(found.group(1)) if found else 0
+    # Check the unit counts against the totals of synthesis
+    cells, registers = int(number(results, "cells")), int(number(results, "registers"))
+    total_cells = sum(unit["cells"] for unit in figures.values())
+    total_flops = sum(unit["flops"] for unit in figures.values())
+    if (total_cells, total_flops) != (cells, registers):
+        fail(f"the netlist holds {total_cells} cells and {total_flops} flops, "
+             f"the results give {cells} and {registers}")
 
     wns = number(results, "worst slack")
     tns = number(results, "total negative slack")
     print(f"synthesis of {top} at the slow corner, clock 2500 ps")
-    print(f"  cells {int(number(results, 'cells'))}, registers {int(number(results, 'registers'))}, "
-          f"area {number(results, 'area'):.0f} um2")
-    for macro, count in macro_counts.items():
-        print(f"  {macro}: {count}")
+    print(f"  cells {cells}, registers {registers}, area {number(results, 'area'):.0f} um2")
     print(f"  worst slack {wns:.1f} ps, total negative slack {tns:.1f} ps")
-    count = sum(1 for line in endpoints.splitlines() if line.startswith("Endpoint "))
-    print(f"  worst endpoint by unit among the {count} worst endpoints (slack ps, endpoint, start):")
+    print(f"  by unit (worst slack among the {listed} worst endpoints, above {highest:.1f} ps where none is listed):")
+    print(f"    {'unit':30} {'cells':>9} {'flops':>8} {'macros':>6} {'area um2':>10} {'slack ps':>9}")
+    for unit, unit_figures in figures.items():
+        slack = f"{worst[unit][0]:.1f}" if unit in worst else f">{highest:.1f}"
+        print(f"    {unit:30} {unit_figures['cells']:9d} {unit_figures['flops']:8d} "
+              f"{unit_figures['macros']:6d} {unit_figures['area']:10.0f} {slack:>9}")
+    print("  worst endpoint by unit (slack ps, endpoint, start):")
     for unit, (slack, name, start) in sorted(worst.items(), key=lambda item: item[1][0]):
-        print(f"    {unit:24} {slack:8.1f}  {name}  from {start}")
+        print(f"    {unit:30} {slack:8.1f}  {name}  from {start}")
     met = wns >= 0
     print(f"{1 if met else 0} passed, {0 if met else 1} failed")
     return 0 if met else 1
