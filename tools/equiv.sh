@@ -1,9 +1,14 @@
 #!/usr/bin/env bash
-# Equivalence of a gate netlist with its RTL
+# Equivalence of a gate netlist with its RTL or with an earlier netlist
 
 set -eu
+golden_kind=rtl
+if [ "$1" = "--netlist" ]; then
+  golden_kind=netlist
+  shift
+fi
 top=$1
-list=$(realpath "$2")
+golden=$(realpath "$2")
 netlist=$(realpath "$3")
 out=$4
 stages=${5:-}
@@ -23,30 +28,48 @@ mkdir -p "$out/in"
 out=$(realpath "$out")
 cp "$netlist" "$out/in/net.v"
 
-echo "equivalence: writing the reference of $top"
-gatesyn ref --top "$top" $(printf -- '--lib %s ' "${libs[@]}") -D KDB_MACROS \
-  -o "$out/in/ref.v" --findings "$out/in/ref.found" -F "$list" > "$out/ref.log" 2>&1 || {
-  tail -n 20 "$out/ref.log"
-  echo "0 passed, 1 failed"
-  exit 1
-}
+# Write the reference from the RTL, or take the earlier netlist as it is
+if [ "$golden_kind" = rtl ]; then
+  echo "equivalence: writing the reference of $top"
+  gatesyn ref --top "$top" $(printf -- '--lib %s ' "${libs[@]}") -D KDB_MACROS \
+    -o "$out/in/ref.v" --findings "$out/in/ref.found" -F "$golden" > "$out/ref.log" 2>&1 || {
+    tail -n 20 "$out/ref.log"
+    echo "0 passed, 1 failed"
+    exit 1
+  }
+else
+  cp "$golden" "$out/in/ref.v"
+fi
 
 # Job file for the checker
+# Two netlists are compared register by register, because layout keeps the
+# register names of synthesis and only resizes, buffers and rebuilds logic.
 {
   echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  if [ "$golden_kind" = rtl ]; then
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  else
+    echo "  - ['in/ref.v']"
+    echo "  - ['in/net.v']"
+  fi
   echo "verilog_design1_top: '$top'"
   echo "verilog_design2_top: '$top'"
   printf "liberty_files: [%s]\n" "$(printf "'%s', " "${libs[@]}" | sed 's/, $//')"
-  echo "mode: replace"
-  echo "golden_x: free"
-  echo "coarse_cells: true"
+  if [ "$golden_kind" = rtl ]; then
+    # Reads past the end of an array are x in the RTL, and the netlist may
+    # give any value there, as the reference's findings list
+    echo "mode: replace"
+    echo "golden_x: dont_care"
+    echo "coarse_cells: true"
+    echo "reset: {rst_n: 0}"
+    echo "reset_cycles: 4"
+  else
+    echo "registers: paired"
+  fi
   echo "clock: ['clk']"
-  echo "reset: {rst_n: 0}"
-  echo "reset_cycles: 4"
   echo "ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']"
-  echo "budget_wall_s: 1800"
+  echo "budget_wall_s: 2400"
   echo "threads: 2"
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
@@ -57,7 +80,7 @@ gatesyn ref --top "$top" $(printf -- '--lib %s ' "${libs[@]}") -D KDB_MACROS \
   fi
 } > "$out/job.yaml"
 
-echo "equivalence: proving the netlist of $top"
+echo "equivalence: proving the netlist of $top against the $golden_kind"
 status=0
 (cd "$out" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
 tail -n 5 "$out/run.log"

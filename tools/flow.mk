@@ -11,6 +11,12 @@ SIM_SV_FLAGS ?= --timescale 1ns/1ps
 SIM_TOP ?= --top
 SIM_SEED ?= --seed
 
+# Gate netlists in four states: cell timing off, two threads for the large flat design
+SIM_NETLIST_FLAGS ?= -nospecify --threads 2
+
+# Compiled two-state simulation that takes Verilator's options, for large gate netlists
+SIM_COMPILED ?= poppy verilate
+
 # Random start state of every register below a module: $(call SIM_RANDOM_INIT,SEED,MODULE)
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
@@ -40,6 +46,9 @@ equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
 
 # Equivalence of a mutated unit with the product RTL: $(call equiv_mutant,TOP,GOLDEN_LIST,MUTANT_LIST,OUTDIR,BUDGET_S)
 equiv_mutant = tools/mutant_equiv.sh $(1) $(2) $(3) $(4) $(5)
+
+# Equivalence of two netlists, register by register: $(call equiv_netlists,TOP,GOLDEN,NETLIST,OUTDIR)
+equiv_netlists = tools/equiv.sh --netlist $(1) $(2) $(3) $(4)
 
 # Summary of a synthesis folder: WNS, TNS, worst endpoint by unit, cells and macros
 SYNTH_SUMMARY := python3 tools/synth_summary.py
