@@ -115,28 +115,34 @@ synth:
 	@$(SYNTH_SUMMARY) $(BUILD)/synth kdb_slice | tee $(BUILD)/synth/summary.txt
 
 # Place and route the layout slice, check sign-off and prove the routed netlist
+# The proof is a chain: the RTL against the synthesized netlist, then that
+# netlist against the routed one, register by register.
+PNR_SYNTH := $(BUILD)/pnr/synth/kdb_slice_layout.v
 PNR_FINAL := $(BUILD)/pnr/flow/results/asap7/kdb_slice_layout/base/6_final.v
 
 pnr:
 	@rm -rf $(BUILD)/pnr; mkdir -p $(BUILD)/pnr/synth
 	@echo "synthesizing kdb_slice_layout"
-	@$(call synth_run,kdb_slice_layout,$(LAYOUT_F),$(SDC),$(BUILD)/pnr/synth) > $(BUILD)/pnr/synth.log 2>&1 \
-	  || { tail -n 20 $(BUILD)/pnr/synth.log; echo "0 passed, 1 failed"; exit 1; }
+	@start=$$SECONDS; $(call synth_run,kdb_slice_layout,$(LAYOUT_F),$(SDC),$(BUILD)/pnr/synth) > $(BUILD)/pnr/synth.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/pnr/synth.log; echo "0 passed, 1 failed"; exit 1; }; \
+	echo "synthesis $$((SECONDS - start))" > $(BUILD)/pnr/times.txt
 	@$(SYNTH_SUMMARY) $(BUILD)/pnr/synth kdb_slice_layout | grep -v 'passed, ' || true
 	@echo "placing and routing, log in $(BUILD)/pnr/flow.log"
-	@KDB_TIME_RESET=1 $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
+	@start=$$SECONDS; KDB_TIME_RESET=1 $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/pnr/flow \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/pnr/synth/kdb_slice_layout.v \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_SYNTH) \
 	  SDC_FILE=$(CURDIR)/$(SDC) $(PNR_FLOW_VARS) > $(BUILD)/pnr/flow.log 2>&1 \
-	  || { tail -n 30 $(BUILD)/pnr/flow.log; echo "0 passed, 1 failed"; exit 1; }
-	@status=0; echo "sign-off checks"; \
-	python3 syn/pnr_check.py $(BUILD)/pnr/flow kdb_slice_layout | tee $(BUILD)/pnr/check.log || status=1; \
-	echo "checking the routed netlist against the RTL"; \
-	$(call equiv_run,kdb_slice_layout,$(LAYOUT_F),$(PNR_FINAL),$(BUILD)/pnr/equiv,$(BUILD)/pnr/synth/stages) \
-	  | tee $(BUILD)/pnr/equiv.log || status=1; \
-	cat $(BUILD)/pnr/check.log $(BUILD)/pnr/equiv.log | awk '/^[0-9]+ passed, [0-9]+ failed$$/ \
-	  {p += $$1; f += $$3} END {print p " passed, " f " failed"}'; \
-	exit $$status
+	  || { tail -n 30 $(BUILD)/pnr/flow.log; echo "0 passed, 1 failed"; exit 1; }; \
+	echo "layout flow $$((SECONDS - start))" >> $(BUILD)/pnr/times.txt
+	@echo "checking the synthesized netlist against the RTL"; start=$$SECONDS; \
+	$(call equiv_run,kdb_slice_layout,$(LAYOUT_F),$(PNR_SYNTH),$(BUILD)/pnr/equiv_rtl,$(BUILD)/pnr/synth/stages) \
+	  > $(BUILD)/pnr/equiv_rtl.log 2>&1; tail -n 3 $(BUILD)/pnr/equiv_rtl.log; \
+	echo "equivalence to synthesis $$((SECONDS - start))" >> $(BUILD)/pnr/times.txt
+	@echo "checking the routed netlist against the synthesized one"; start=$$SECONDS; \
+	$(call equiv_netlists,kdb_slice_layout,$(PNR_SYNTH),$(PNR_FINAL),$(BUILD)/pnr/equiv_routed) \
+	  > $(BUILD)/pnr/equiv_routed.log 2>&1; tail -n 3 $(BUILD)/pnr/equiv_routed.log; \
+	echo "equivalence to layout $$((SECONDS - start))" >> $(BUILD)/pnr/times.txt
+	@echo "sign-off checks"; python3 syn/pnr_check.py $(BUILD)/pnr kdb_slice_layout | tee $(BUILD)/pnr/check.log
 
 # Line and branch coverage of the testbenches that run under Verilator
 COVERAGE_GOAL := 90

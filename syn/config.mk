@@ -27,4 +27,13 @@ export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY = 0.55
 export TNS_END_PERCENT = 100
-export NUM_CORES ?= 2
+export NUM_CORES ?= 3
+
+# Hold repair
+# Repair aims 20 ps above zero hold slack. It runs on estimated wires after
+# the clock tree and after global routing, and the fast corner loses a few
+# picoseconds of hold slack once the detailed routes are extracted.
+export HOLD_SLACK_MARGIN = 20
+
+# Sign-off figures of each corner
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

@@ -5,43 +5,98 @@ import re
 import sys
 from pathlib import Path
 
+CORNERS = ("WC", "BC")
+STAGES = (("floorplan", "2_"), ("placement", "3_"), ("clock tree", "4_"), ("global route", "5_1"),
+          ("detailed route", "5_2"), ("fill and final report", ("5_3", "6_")))
+
+
+def fail(text):
+    raise SystemExit(f"pnr check: {text}\n0 passed, 1 failed")
+
+
+def read(path):
+    if not path.exists():
+        fail(f"{path} is missing")
+    return path.read_text()
+
+
+def figures(path):
+    values = {}
+    for line in read(path).splitlines():
+        match = re.match(r"(\D+?) (-?\d+(?:\.\d+)?)$", line)
+        if not match:
+            fail(f"cannot read '{line}' in {path}")
+        values[match.group(1)] = float(match.group(2))
+    return values
+
+
+def seconds(text, path):
+    times = re.findall(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec", text, re.MULTILINE)
+    if not times:
+        fail(f"no run time in {path}")
+    hours, minutes, secs = times[-1]
+    return int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+
 
 def main():
-    base = Path(sys.argv[1])
-    design = sys.argv[2]
-    results = base / "results/asap7" / design / "base"
-    reports = base / "reports/asap7" / design / "base"
-    passed = failed = 0
+    base, design = Path(sys.argv[1]), sys.argv[2]
+    flow = base / "flow"
+    reports = flow / "reports/asap7" / design / "base"
+    logs = flow / "logs/asap7" / design / "base"
+    signoff = figures(reports / "6_signoff.rpt")
+    checks = []
 
     def check(name, ok, detail):
-        nonlocal passed, failed
+        checks.append(ok)
         print(f"  {'pass' if ok else 'FAIL'}  {name}: {detail}")
-        passed += ok
-        failed += not ok
 
-    final = results / "6_final.v"
-    check("routed netlist", final.exists(), str(final))
+    def value(key):
+        if key not in signoff:
+            fail(f"no '{key}' in the sign-off report")
+        return signoff[key]
 
-    drc = reports / "5_route_drc.rpt"
-    if drc.exists():
-        count = len(re.findall(r"violation type", drc.read_text(), re.IGNORECASE))
-        check("router DRC", count == 0, f"{count} violations")
-    else:
-        check("router DRC", False, f"{drc} is missing")
+    # Routing
+    read(flow / "results/asap7" / design / "base/6_final.v")
+    drc_entries = len(re.findall(r"violation type", read(reports / "5_route_drc.rpt"), re.IGNORECASE))
+    route_counts = re.findall(r"Number of violations = (\d+)\.", read(logs / "5_2_route.log"))
+    if not route_counts:
+        fail("no violation count in the detailed route log")
+    check("router DRC", drc_entries == 0 and route_counts[-1] == "0",
+          f"{route_counts[-1]} violations at the end of routing, {drc_entries} in the report")
+    check("routing", value("unrouted nets") == 0, f"{value('unrouted nets'):.0f} signal nets without wires")
 
-    finish = reports / "6_finish.rpt"
-    text = finish.read_text() if finish.exists() else ""
-    for name, key in (("setup", "setup violation count"), ("hold", "hold violation count")):
-        match = re.search(rf"^{key}\s+(\d+)", text, re.MULTILINE)
-        if match:
-            check(f"{name} at all corners", match.group(1) == "0", f"{match.group(1)} violating endpoints")
-        else:
-            check(f"{name} at all corners", False, f"no '{key}' in {finish}")
-    match = re.search(r"^worst slack max\s+(-?[\d.]+)", text, re.MULTILINE)
-    check("worst setup slack", bool(match) and float(match.group(1)) >= 0, f"{match.group(1) if match else 'missing'} ps")
+    # Timing at each corner
+    for corner in CORNERS:
+        for kind in ("setup", "hold"):
+            slack = value(f"worst {kind} slack {corner}")
+            check(f"{kind} at {corner}", slack >= 0, f"worst slack {slack:.1f} ps")
+    for kind in ("setup", "hold"):
+        count = value(f"{kind} violations")
+        check(f"{kind} endpoints", count == 0, f"{count:.0f} violating at any corner")
 
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    # Equivalence chain
+    for name, log in (("RTL to synthesized netlist", "equiv_rtl.log"),
+                      ("synthesized to routed netlist", "equiv_routed.log")):
+        lines = re.findall(r"^(\d+) passed, (\d+) failed$", read(base / log), re.MULTILINE)
+        if not lines:
+            fail(f"no result line in {base / log}")
+        passed, failed = (int(count) for count in lines[-1])
+        check(f"equivalence, {name}", passed > 0 and failed == 0, f"{passed} proved, {failed} not proved")
+
+    # Figures and run times
+    print(f"  cells {value('cells'):.0f}, core area {value('core area'):.0f} um2, "
+          f"utilization {value('utilization'):.1f}%")
+    steps = figures(base / "times.txt")
+    for stage, prefixes in STAGES:
+        files = [path for path in sorted(logs.glob("*.log")) if path.name.startswith(prefixes)]
+        if not files:
+            fail(f"no log of the {stage} step in {logs}")
+        steps[stage] = sum(seconds(read(path), path) for path in files)
+    print("  run time: " + ", ".join(f"{step} {time:.0f} s" for step, time in steps.items()))
+
+    passed = sum(checks)
+    print(f"{passed} passed, {len(checks) - passed} failed")
+    return 0 if passed == len(checks) else 1
 
 
 if __name__ == "__main__":
