@@ -26,7 +26,7 @@ SLANG_LINT := $(SLANG) -q --error-limit 20
 
 # Unit and top-level test fragments
 UNIT_TESTS :=
-include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk)
+include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk)
 TEST_TARGETS := $(UNIT_TESTS) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_TESTS),test-top))
 
 .PHONY: help lint test elab synth pnr coverage mutants mutants-ci mutants-draw ci-tools versions clean
