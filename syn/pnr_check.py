@@ -55,7 +55,7 @@ def main():
             fail(f"no '{key}' in the sign-off report")
         return signoff[key]
 
-    # Routing
+    # Check routing
     read(flow / "results/asap7" / design / "base/6_final.v")
     drc_entries = len(re.findall(r"violation type", read(reports / "5_route_drc.rpt"), re.IGNORECASE))
     route_counts = re.findall(r"Number of violations = (\d+)\.", read(logs / "5_2_route.log"))
@@ -65,7 +65,7 @@ def main():
           f"{route_counts[-1]} violations at the end of routing, {drc_entries} in the report")
     check("routing", value("unrouted nets") == 0, f"{value('unrouted nets'):.0f} signal nets without wires")
 
-    # Timing at each corner
+    # Check timing at each corner
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             slack = value(f"worst {kind} slack {corner}")
@@ -74,7 +74,7 @@ def main():
         count = value(f"{kind} violations")
         check(f"{kind} endpoints", count == 0, f"{count:.0f} violating at any corner")
 
-    # Equivalence chain
+    # Check the equivalence chain
     for name, log in (("RTL to synthesized netlist", "equiv_rtl.log"),
                       ("synthesized to routed netlist", "equiv_routed.log")):
         lines = re.findall(r"^(\d+) passed, (\d+) failed$", read(base / log), re.MULTILINE)
@@ -83,7 +83,7 @@ def main():
         passed, failed = (int(count) for count in lines[-1])
         check(f"equivalence, {name}", passed > 0 and failed == 0, f"{passed} proved, {failed} not proved")
 
-    # Figures and run times
+    # Print figures and run times
     print(f"  cells {value('cells'):.0f}, core area {value('core area'):.0f} um2, "
           f"utilization {value('utilization'):.1f}%")
     steps = figures(base / "times.txt")

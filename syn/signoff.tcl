@@ -2,7 +2,7 @@
 
 set signoff [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
-# Worst setup and hold slack of each corner
+# Write the worst setup and hold slack of each corner
 foreach corner [sta::corners] {
   set name [$corner name]
   foreach {check delay} {setup max hold min} {
@@ -33,7 +33,7 @@ foreach net [$block getNets] {
 }
 puts $signoff "unrouted nets $open_nets"
 
-# Cells, core area and utilization
+# Add up cells, core area and utilization
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
