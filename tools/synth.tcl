@@ -1,6 +1,6 @@
 # Slice synthesis at the slow corner
 
-lassign $argv top file_list sdc out threads units
+lassign $argv top file_list sdc out threads
 file mkdir $out
 
 # Read a file list, with nested -F lists relative to their own folder
@@ -38,17 +38,13 @@ read_lef $::env(FLOW_HOME)/platforms/asap7/lef/asap7_tech_1x_201209.lef
 # Keep to the cells that the layout flow accepts
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+# Keep the module of each cell for the counts by unit, and optimise across borders
+set_keep_hierarchy -all -across
+
 # Read the design with the RAM wrapper on macros
 # Every other array is built from flops and infers no memory, because those
 # arrays are register files read or written at several places at once (line
 # table, FIR partial sums), which no single-port macro can hold.
-# Keep the units whole for proofs unit by unit, or else only the module of
-# each cell for the counts by unit, with logic optimised across borders
-if {$units ne ""} {
-  set_keep_hierarchy -in_place {*}$units
-} else {
-  set_keep_hierarchy -all -across
-}
 read_rtl -top $top -define KDB_MACROS -arrays registers {*}[read_list $file_list]
 set_design_rules -same_polarity
 set_thread_count $threads
@@ -67,10 +63,5 @@ report_checks -path_count 5 -digits 1 > $out/paths.txt
 report_estimate > $out/estimate.txt
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt
-write_netlist -flat -paths $out/$top.flat.v
-if {$units ne ""} {
-  write_netlist $out/$top.v
-} else {
-  file copy -force $out/$top.flat.v $out/$top.v
-}
+write_netlist -flat -paths $out/$top.v
 puts "synthesis of $top done"

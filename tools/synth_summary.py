@@ -113,7 +113,7 @@ def main():
     folder, top = Path(sys.argv[1]), sys.argv[2]
     results = read(folder, "results.txt").read_text()
     areas = cell_areas(read(folder, "cells.txt").read_text())
-    figures = count_units(read(folder, f"{top}.flat.v"), areas)
+    figures = count_units(read(folder, f"{top}.v"), areas)
     worst, listed, highest = worst_by_unit(read(folder, "endpoints.txt").read_text())
 
     # Check the unit counts against the totals of synthesis
