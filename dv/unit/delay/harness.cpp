@@ -9,6 +9,9 @@
 
 #include "Vtb_delay_top.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -339,6 +342,10 @@ int main(int argc, char** argv) {
   }
 
   top->final();
+#if VM_COVERAGE
+  // Write line and branch coverage to the working folder, or to +verilator+coverage+file+
+  context->coveragep()->write();
+#endif
   fprintf(stderr, "harness: %lu cycles, %d harness errors\n", (unsigned long)cycle, errors);
   return errors ? 1 : 0;
 }
