@@ -16,7 +16,6 @@ SHIPPED := kdb_slice:$(PRODUCT_F) kdb_slice_layout:$(LAYOUT_F)
 RTL_PACKAGES := $(RTL_DIR)/kdb_pkg.sv $(filter-out %/kdb_pkg.sv,$(shell grep -l '^package ' $(RTL_DIR)/kdb_*.sv))
 RTL_MODULES := $(filter-out $(RTL_PACKAGES),$(wildcard $(RTL_DIR)/kdb_*.sv))
 SDC := syn/kdb_slice.sdc
-KNOWN_ISSUES := dv/known_issues.txt
 
 # Lint settings, every waiver is explained in its file
 LINT_WAIVERS := lint/verilator.vlt
@@ -24,87 +23,68 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
 SLANG ?= slang
 SLANG_LINT := $(SLANG) -q --error-limit 20
 
-# Unit and top-level test fragments
+# Coverage runs are short, so their models compile without optimization, several times faster
+COVERAGE_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# Unit and top-level test fragments, and the coverage data their runs leave
 UNIT_TESTS :=
+UNIT_COVERAGE :=
+COVERAGE_DATA :=
+COVER_POINTS :=
+LONG_TESTS :=
 include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk)
 TEST_TARGETS := $(UNIT_TESTS) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_TESTS),test-top))
 
-.PHONY: help lint test elab synth pnr coverage mutants mutants-ci mutants-draw ci-tools versions clean
+.PHONY: help lint test test-long elab synth pnr coverage mutants mutants-ci mutants-draw ci-tools versions clean
 
 help:
-	@echo "targets: lint test elab synth pnr coverage mutants mutants-ci mutants-draw versions clean"
+	@echo "targets: lint test test-long elab synth pnr coverage mutants mutants-ci mutants-draw versions clean"
 
-# Count one check: $(call tally,NAME,COMMAND,LOG)
-define tally
-if $(2) > $(3) 2>&1; then echo "  pass  $(1)"; pass=$$((pass + 1)); \
-else echo "  FAIL  $(1) (see $(3))"; grep -m 3 -E '%(Error|Warning)|error|warning|ERROR' $(3) | cut -c1-160 | sed 's/^/        /'; fail=$$((fail + 1)); fi
-endef
+# Parallel runs, one job per core
+JOBS ?= $(shell nproc)
+RUN_CASES := python3 dv/ci/run_cases.py --jobs $(JOBS) --logs $(BUILD)/logs
 
-# Run make targets one by one and add up their result lines
-# A target that ends without a result line, or exits nonzero with none
-# failed, counts as one failure. Failures of targets named in the
-# known-issue list are shown but do not fail the run.
-define collect
-pass=0; fail=0; known=0; mkdir -p $(BUILD)/logs; \
-for target in $(1); do \
-  echo "== $$target"; \
-  log=$(BUILD)/logs/$$target.log; \
-  start=$$SECONDS; $(MAKE) --no-print-directory $$target 2>&1 | tee $$log; status=$${PIPESTATUS[0]}; \
-  echo "$$target: $$((SECONDS - start)) s, exit $$status" | tee -a $$log; \
-  line=$$(grep -oE '[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
-  if [ -z "$$line" ]; then passed=0; failed=1; echo "$$target: no result line (exit $$status)"; \
-  else passed=$${line%% *}; failed=$$(echo "$$line" | cut -d' ' -f3); fi; \
-  if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; echo "$$target: exit $$status"; fi; \
-  if [ $$failed -gt 0 ] && [ -f $(KNOWN_ISSUES) ] && grep -qE "^$$target([[:space:]]|$$)" $(KNOWN_ISSUES); then \
-    echo "$$target: $$failed failed, listed as a known issue"; known=$$((known + failed)); failed=0; fi; \
-  pass=$$((pass + passed)); fail=$$((fail + failed)); \
-done; \
-echo "$$known known-issue failures not counted"; \
-echo "$$pass passed, $$fail failed"; \
-[ $$fail -eq 0 ]
-endef
+# One case for the runner: $(call job,NAME,COMMAND,LOG)
+job = printf '%s\t%s\t%s\n' "$(1)" "$(3)" "$(2)"
 
 # Lint each shipped build, then each module on its own
 lint:
-	@mkdir -p $(BUILD)/lint; pass=0; fail=0; \
-	echo "lint: file lists"; \
+	@mkdir -p $(BUILD)/lint; { \
 	for file in $(RTL_PACKAGES) $(RTL_MODULES); do \
 	  name=$$(basename $$file); \
-	  $(call tally,listed $$name,grep -qx "$$name" $(PRODUCT_F) $(LAYOUT_F),$(BUILD)/lint/list_$$name.log); \
+	  $(call job,listed/$$name,grep -qx $$name $(PRODUCT_F) $(LAYOUT_F),$(BUILD)/lint/list_$$name.log); \
 	done; \
-	echo "lint: shipped builds"; \
 	for build in $(SHIPPED); do \
 	  top=$${build%%:*}; list=$${build#*:}; \
-	  $(call tally,verilator $$top,$(VERILATOR_LINT) -F $$list --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
-	  $(call tally,slang $$top,$(SLANG_LINT) -F $$list --top $$top,$(BUILD)/lint/slang_$$top.log); \
-	  $(call tally,verilator $$top on macros,$(VERILATOR_LINT) +define+KDB_MACROS $(MACRO_MODELS) -F $$list --top-module $$top,$(BUILD)/lint/verilator_$${top}_macros.log); \
+	  $(call job,verilator/$$top,$(VERILATOR_LINT) -F $$list --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
+	  $(call job,slang/$$top,$(SLANG_LINT) -F $$list --top $$top,$(BUILD)/lint/slang_$$top.log); \
+	  $(call job,verilator-macros/$$top,$(VERILATOR_LINT) +define+KDB_MACROS $(MACRO_MODELS) -F $$list --top-module $$top,$(BUILD)/lint/verilator_$${top}_macros.log); \
 	done; \
-	echo "lint: modules"; \
 	for file in $(filter-out %/kdb_slice.sv %/kdb_slice_layout.sv,$(RTL_MODULES)); do \
 	  top=$$(basename $$file .sv); \
-	  $(call tally,verilator $$top,$(VERILATOR_LINT) -y $(RTL_DIR) $(RTL_PACKAGES) $$file --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
-	  $(call tally,slang $$top,$(SLANG_LINT) -y $(RTL_DIR) -Y .sv $(RTL_PACKAGES) $$file --top $$top,$(BUILD)/lint/slang_$$top.log); \
-	done; \
-	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+	  $(call job,verilator/$$top,$(VERILATOR_LINT) -y $(RTL_DIR) $(RTL_PACKAGES) $$file --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
+	  $(call job,slang/$$top,$(SLANG_LINT) -y $(RTL_DIR) -Y .sv $(RTL_PACKAGES) $$file --top $$top,$(BUILD)/lint/slang_$$top.log); \
+	done; } | $(RUN_CASES)
 
 # Run every unit and top-level test target
 test:
-	@$(call collect,$(TEST_TARGETS))
+	@$(RUN_CASES) --sub-cases --make $(TEST_TARGETS)
+
+# Top-level tests too long for CI, run for a release
+test-long:
+	@$(RUN_CASES) --sub-cases --make $(LONG_TESTS)
 
 # Elaborate for synthesis and refuse latches, loops, undriven and multiply driven nets
 elab:
-	@mkdir -p $(BUILD)/elab; pass=0; fail=0; \
-	echo "elab: shipped builds"; \
+	@mkdir -p $(BUILD)/elab/modules; { \
 	for build in $(SHIPPED); do \
 	  top=$${build%%:*}; list=$${build#*:}; \
-	  $(call tally,elab $$top,$(call elab_check,$$top,-F $$list,$(BUILD)/elab),$(BUILD)/elab/$$top.log); \
+	  $(call job,$$top,$(call elab_check,$$top,-F $$list,$(BUILD)/elab),$(BUILD)/elab/$$top.log); \
 	done; \
-	echo "elab: modules"; \
 	for file in $(filter-out %/kdb_slice.sv %/kdb_slice_layout.sv,$(RTL_MODULES)); do \
-	  top=$$(basename $$file .sv); mkdir -p $(BUILD)/elab/modules; \
-	  $(call tally,elab $$top,$(call elab_check,$$top,-y $(RTL_DIR) $(RTL_PACKAGES) $$file,$(BUILD)/elab/modules),$(BUILD)/elab/modules/$$top.log); \
-	done; \
-	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+	  top=$$(basename $$file .sv); \
+	  $(call job,$$top,$(call elab_check,$$top,-y $(RTL_DIR) $(RTL_PACKAGES) $$file,$(BUILD)/elab/modules),$(BUILD)/elab/modules/$$top.log); \
+	done; } | $(RUN_CASES)
 
 # Synthesize the product slice at the slow corner
 synth:
@@ -144,37 +124,31 @@ pnr:
 	echo "equivalence to layout $$((SECONDS - start))" >> $(BUILD)/pnr/times.txt
 	@echo "sign-off checks"; python3 syn/pnr_check.py $(BUILD)/pnr kdb_slice_layout | tee $(BUILD)/pnr/check.log
 
-# Line and branch coverage of the testbenches that run under Verilator
+# Line and branch coverage of the RTL from every Verilator run, and the cover points
 COVERAGE_GOAL := 90
-COVERAGE_TARGETS ?= $(UNIT_COVERAGE) $(if $(wildcard dv/tb/tb.mk),coverage-top)
+COVERAGE_TARGETS ?= $(UNIT_COVERAGE) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_COVERAGE),coverage-top))
 
 coverage:
 	@rm -rf $(BUILD)/coverage; mkdir -p $(BUILD)/coverage
-	@$(call collect,$(COVERAGE_TARGETS)) > $(BUILD)/coverage/runs.log 2>&1; \
-	status=$$?; grep -E '^==|passed, [0-9]+ failed$$' $(BUILD)/coverage/runs.log; \
-	files=$$(find $(BUILD) -name '*.dat' -path '*cov*' -not -name '*__verFiles.dat' -not -path '$(BUILD)/mutants/*'); \
-	pass=0; fail=0; [ $$status -eq 0 ] && pass=1 || fail=1; \
-	if [ -z "$$files" ]; then echo "coverage: no coverage data"; fail=$$((fail + 1)); fi; \
-	for type in line branch; do \
-	  [ -z "$$files" ] && break; \
-	  total=$$($(VERILATOR)_coverage --filter-type $$type --annotate $(BUILD)/coverage/$$type \
-	    --annotate-min 1 $$files | grep -oE '[0-9.]+%' | tail -n 1 | tr -d %); \
-	  if [ -n "$$total" ] && awk "BEGIN {exit !($$total >= $(COVERAGE_GOAL))}"; then \
-	    echo "coverage: $$type $$total% (goal $(COVERAGE_GOAL)%)"; pass=$$((pass + 1)); \
-	  else echo "coverage: $$type $${total:-unknown}% below the goal of $(COVERAGE_GOAL)%"; fail=$$((fail + 1)); fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+	@echo "coverage: Verilator runs"; \
+	$(RUN_CASES) --make $(COVERAGE_TARGETS) | tee $(BUILD)/coverage/runs.log | grep --line-buffered -vE '^[0-9]+ passed, [0-9]+ failed$$'; \
+	echo "coverage: RTL lines and branches, goal $(COVERAGE_GOAL)%, and cover points"; \
+	python3 dv/coverage/rtl_coverage.py --goal $(COVERAGE_GOAL) --out $(BUILD)/coverage \
+	  $(addprefix --cover ,$(COVER_POINTS)) $(COVERAGE_DATA) 2>&1 | tee $(BUILD)/coverage/rtl.log | grep --line-buffered -vE '^[0-9]+ passed, [0-9]+ failed$$'; \
+	echo "coverage: annotated sources in $(BUILD)/coverage/annotated"; \
+	cat $(BUILD)/coverage/runs.log $(BUILD)/coverage/rtl.log | awk '/^[0-9]+ passed, [0-9]+ failed$$/ \
+	  {p += $$1; f += $$3; n++} END {if (n != 2) f++; print p + 0 " passed, " f + 0 " failed"; exit f != 0}'
 
 # Deliberate test bugs, drawn once and run on copies of the tree
 mutants-draw:
 	@python3 dv/mutants/draw.py
 
 mutants:
-	@python3 dv/mutants/run.py --all
+	@python3 dv/mutants/run.py --all --jobs $(JOBS)
 
 # The baseline of each unit comes from the logs of the last make test
 mutants-ci:
-	@python3 dv/mutants/run.py --baseline-logs $(BUILD)/logs
+	@python3 dv/mutants/run.py --jobs $(JOBS) --baseline-logs $(BUILD)/logs
 
 ci-tools:
 	@echo $(TEAM_TOOLS) $(VERILATOR) $(SLANG)

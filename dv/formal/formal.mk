@@ -22,45 +22,31 @@ FORMAL_SVA := \
 	line_seq:tb_kdb_line_seq_sva:$(RTL_DIR)/kdb_desc_queue.sv,$(RTL_DIR)/kdb_line_seq.sv
 FORMAL_SEEDS ?= 1 2 3
 
+# Parallel case runner, one job per core unless the project Makefile sets it
+RUN_CASES ?= python3 dv/ci/run_cases.py --jobs $(shell nproc) --logs $(BUILD)/logs
+formal_job = printf '%s\t%s\t%s\n' "$(1)" "$(3)" "$(2)"
+
+# Name of a failed property in the solver's log, or its place where it has no name
+FORMAL_PROPERTY := (?:Assert failed in|Unreached cover statement at) [^:]+: (?:\S+ \((\S+)\)|(\S+))\s*$$
+
 .PHONY: formal formal-sva
 
 # A job passes only if the tool reports PASS within the time limit
 formal:
-	@mkdir -p $(FORMAL_BUILD); pass=0; fail=0; \
+	@mkdir -p $(FORMAL_BUILD); { \
 	for job in $(FORMAL_JOBS); do \
-	  unit=$${job%%:*}; task=$${job#*:}; log=$(FORMAL_BUILD)/$${unit}_$$task.log; \
-	  echo "formal: $$unit $$task"; start=$$SECONDS; \
-	  timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$$unit \
-	    $(FORMAL_DIR)/$$unit/$$unit.sby $$task > $$log 2>&1; status=$$?; \
-	  result=$$(cat $(FORMAL_BUILD)/$${unit}_$$task/status 2>/dev/null | cut -d' ' -f1); \
-	  [ $$status -eq 124 ] && result="TIMEOUT after $(FORMAL_TIMEOUT) s"; \
-	  if [ $$status -eq 0 ] && [ "$$result" = PASS ]; then \
-	    echo "  pass  $$unit $$task ($$((SECONDS - start)) s)"; pass=$$((pass + 1)); \
-	  else \
-	    echo "  FAIL  $$unit $$task: $${result:-ERROR} ($$((SECONDS - start)) s, see $$log)"; \
-	    grep -E 'failed assertion|unreached cover|ERROR' $$log | sed 's/.*summary: *//' | head -n 5 | sed 's/^/        /'; \
-	    fail=$$((fail + 1)); \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+	  unit=$${job%%:*}; task=$${job#*:}; \
+	  $(call formal_job,$$unit/$$task,timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$$unit \
+	    $(FORMAL_DIR)/$$unit/$$unit.sby $$task && grep -q ^PASS $(FORMAL_BUILD)/$${unit}_$$task/status,$(FORMAL_BUILD)/$${unit}_$$task.log); \
+	done; } | $(RUN_CASES) --properties '$(FORMAL_PROPERTY)' --errors 'failed assertion|unreached cover|ERROR|DONE'
 
 # Every seed of every testbench must end with its own result line and no failure
 formal-sva:
-	@mkdir -p $(FORMAL_BUILD)/sva; pass=0; fail=0; \
+	@mkdir -p $(FORMAL_BUILD)/sva; { \
 	for run in $(FORMAL_SVA); do \
 	  unit=$${run%%:*}; rest=$${run#*:}; top=$${rest%%:*}; srcs=$$(echo $${rest#*:} | tr ',' ' '); \
 	  for seed in $(FORMAL_SEEDS); do \
-	    log=$(FORMAL_BUILD)/sva/$${unit}_$$seed.log; \
-	    echo "formal-sva: $$unit seed $$seed"; \
-	    $(SIM_SV) $(SIM_SV_FLAGS) $(FORMAL_PKG) $$srcs $(FORMAL_DIR)/$$unit/$$top.sv \
-	      $(SIM_TOP) $$top $(SIM_SEED) $$seed 2>&1 | tee $$log | grep --line-buffered -E '^[a-z_]+: ' | sed 's/^/        /'; \
-	    status=$${PIPESTATUS[0]}; \
-	    if [ $$status -eq 0 ] && grep -q '^1 passed, 0 failed' $$log && ! grep -qiE 'error|fatal' $$log; then \
-	      echo "  pass  $$unit seed $$seed"; pass=$$((pass + 1)); \
-	    else \
-	      echo "  FAIL  $$unit seed $$seed (see $$log)"; grep -m 5 -iE 'error' $$log | cut -c1-160 | sed 's/^/        /'; \
-	      fail=$$((fail + 1)); \
-	    fi; \
+	    $(call formal_job,$$unit/seed$$seed,$(SIM_SV) $(SIM_SV_FLAGS) $(FORMAL_PKG) $$srcs \
+	      $(FORMAL_DIR)/$$unit/$$top.sv $(SIM_TOP) $$top $(SIM_SEED) $$seed,$(FORMAL_BUILD)/sva/$${unit}_$$seed.log); \
 	  done; \
-	done; \
-	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+	done; } | $(RUN_CASES) --require '^1 passed, 0 failed' --refuse '(?i)error|fatal' --errors '(?i)error|fatal'

@@ -25,9 +25,10 @@ ENV_TOP_RTL ?= $(ENV_LAYOUT_RTL)
 ENV_TOP_MODULES ?= test_smoke,test_errors,test_reset,test_corners,test_back_to_back,test_limits,test_meetings,test_cover
 
 # cocotb environment of one run: $(1) build folder, $(2) test modules, $(3) top
+# Each run keeps its own echo cache, because runs in parallel would share a half-written file.
 env_cocotb = cd $(1) && \
   COCOTB_TEST_MODULES=$(2) COCOTB_TOPLEVEL=$(3) COCOTB_RESULTS_FILE=results.xml \
-  COCOTB_RANDOM_SEED=$(ENV_SEED) KDB_SEED=$(ENV_SEED) KDB_BUILD=$(CURDIR)/$(ENV_BUILD) \
+  COCOTB_RANDOM_SEED=$(ENV_SEED) KDB_SEED=$(ENV_SEED) KDB_BUILD=$(CURDIR)/$(1) \
   PYGPI_PYTHON_BIN=$(COCOTB_PYTHON) GPI_USERS='$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)' \
   PYTHONPATH=$(ENV_PYTHONPATH) PYTHONDONTWRITEBYTECODE=1
 
@@ -37,10 +38,13 @@ env_run = rm -rf $(ENV_BUILD)/$(1) && mkdir -p $(ENV_BUILD)/$(1) && \
     $(SIM_SV) $(SIM_SV_FLAGS) $(SIM_SV_COCOTB_FLAGS) $(4) \
     $(SIM_TOP) $(3) $(SIM_SEED) $(ENV_SEED) > sim.log 2>&1; echo $$? > sim.rc ) ; \
   tail -n 40 $(ENV_BUILD)/$(1)/sim.log ; \
-  python3 $(ENV_DIR)/check_results.py $(ENV_BUILD)/$(1)
+  python3 $(ENV_DIR)/check_results.py --case $@ $(ENV_BUILD)/$(1)
 
 UNIT_TESTS += test-ref test-top test-top-random
 UNIT_COVERAGE += coverage-top
+COVERAGE_DATA += $(ENV_BUILD)/cov/coverage.dat
+COVER_POINTS += $(ENV_BUILD)/cov/cover.yml
+LONG_TESTS += test-throughput test-chain test-top-product test-accuracy test-latency
 
 .PHONY: test-top test-top-product test-top-random test-throughput test-accuracy test-latency \
   test-chain test-ref coverage-top
@@ -70,7 +74,8 @@ test-chain:
 
 # Self-tests of the scatterer and the float reference, without RTL
 test-ref:
-	@PYTHONPATH=$(ENV_PYTHONPATH) KDB_BUILD=$(CURDIR)/$(ENV_BUILD) python3 dv/tb/selftest.py
+	@mkdir -p $(ENV_BUILD)/ref
+	@PYTHONPATH=$(ENV_PYTHONPATH) KDB_BUILD=$(CURDIR)/$(ENV_BUILD)/ref python3 dv/tb/selftest.py
 
 # Line and branch coverage of the top-level tests
 coverage-top:
@@ -78,13 +83,13 @@ coverage-top:
 	@$(VERILATOR) $(VERILATOR_COCOTB_FLAGS) -Mdir $(CURDIR)/$(ENV_BUILD)/cov/obj --top-module $(ENV_TOP) \
 	  $(ENV_TOP_RTL) > $(ENV_BUILD)/cov/build.log 2>&1 || (tail -n 30 $(ENV_BUILD)/cov/build.log; \
 	  echo "0 passed, 1 failed"; exit 1)
-	@$(MAKE) -s -C $(ENV_BUILD)/cov/obj -j 2 -f Vtop.mk > $(ENV_BUILD)/cov/make.log 2>&1 || \
+	@$(MAKE) -s -C $(ENV_BUILD)/cov/obj -j 2 -f Vtop.mk $(COVERAGE_OPT) > $(ENV_BUILD)/cov/make.log 2>&1 || \
 	  (tail -n 30 $(ENV_BUILD)/cov/make.log; echo "0 passed, 1 failed"; exit 1)
 	@( $(call env_cocotb,$(ENV_BUILD)/cov,$(ENV_TOP_MODULES),$(ENV_TOP)) ./obj/Vtop > sim.log 2>&1 ; \
 	  echo $$? > sim.rc ) ; tail -n 40 $(ENV_BUILD)/cov/sim.log ; \
 	  $(VERILATOR_COVERAGE) --annotate $(ENV_BUILD)/cov/annotated --annotate-min 1 \
 	  $(ENV_BUILD)/cov/coverage.dat | tail -n 3 ; \
-	  python3 $(ENV_DIR)/check_results.py $(ENV_BUILD)/cov coverage.dat
+	  python3 $(ENV_DIR)/check_results.py --case $@ $(ENV_BUILD)/cov coverage.dat cover.yml
 
 # Reset of one slice alone, on a chain of four layout slices
 ENV_CHAIN_LAYOUT_RTL := $(ENV_LAYOUT_RTL) $(CURDIR)/$(ENV_DIR)/kdb_chain4.sv \

@@ -62,6 +62,7 @@ test-coherence:
 	exit $$status
 
 UNIT_COVERAGE += coverage-coherence
+COVERAGE_DATA += $(COH_BUILD)/coverage/product.dat $(COH_BUILD)/coverage/layout.dat
 
 # Run the product and layout checks under Verilator for line and branch coverage
 .PHONY: coverage-coherence
@@ -77,7 +78,7 @@ coverage-coherence:
 	  echo "coverage-coherence: $$name, $$beams beams, seed $$seed"; \
 	  python3 $(COH_DIR)/coh_model.py --beams $$beams --ticks $(COH_TICKS) --seed $$seed \
 	    --enable $$enable --out $(COH_BUILD)/coverage/$$name.data || status=1; \
-	  $(VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	  $(VERILATOR) --binary --timing --assert --coverage-line -MAKEFLAGS "$(COVERAGE_OPT)" -Wno-fatal -Wno-lint -Wno-style -j 2 \
 	    --top-module tb_coherence -GLAYOUT=$$layout -GENABLE=$$enable -GSEED=$$seed \
 	    -GDATA_DIR='"$(COH_BUILD)/coverage/'$$name'.data"' -Mdir $$dir $(COH_RTL) \
 	    $(COH_DIR)/tb_coherence.sv > $$dir.build.log 2>&1 \

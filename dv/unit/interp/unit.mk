@@ -34,6 +34,7 @@ test-interp:
 	[ "$$failed" -eq 0 ]
 
 UNIT_COVERAGE += coverage-interp
+COVERAGE_DATA += $(INTERP_DIR)/coverage/interp.dat
 
 # Run the same testbench under Verilator for line and branch coverage
 .PHONY: coverage-interp
@@ -41,7 +42,7 @@ coverage-interp:
 	@mkdir -p $(INTERP_DIR)/coverage
 	@rm -f $(INTERP_DIR)/coverage/run.log $(INTERP_DIR)/coverage/interp.dat
 	@echo "coverage-interp: building under Verilator"
-	@$(VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
+	@$(VERILATOR) --binary --timing --assert --coverage-line -MAKEFLAGS "$(COVERAGE_OPT)" -Wno-fatal -Wno-lint -Wno-style \
 	  -j 2 --top-module tb_kdb_interp_apod -Mdir $(INTERP_DIR)/coverage/obj \
 	  $(INTERP_RTL) $(INTERP_TB) > $(INTERP_DIR)/coverage/build.log 2>&1 \
 	  || { tail -n 20 $(INTERP_DIR)/coverage/build.log; echo "0 passed, 1 failed"; exit 1; }

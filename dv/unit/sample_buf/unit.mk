@@ -28,6 +28,7 @@ test-sample_buf:
 	[ "$$failed" -eq 0 ]
 
 UNIT_COVERAGE += coverage-sample_buf
+COVERAGE_DATA += $(SAMPLE_BUF_DIR)/coverage/sample_buf.dat
 
 # Run the same testbench under Verilator for line and branch coverage
 .PHONY: coverage-sample_buf
@@ -35,7 +36,7 @@ coverage-sample_buf:
 	@mkdir -p $(SAMPLE_BUF_DIR)/coverage
 	@rm -f $(SAMPLE_BUF_DIR)/coverage/run.log $(SAMPLE_BUF_DIR)/coverage/sample_buf.dat
 	@echo "coverage-sample_buf: building under Verilator"
-	@$(VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style \
+	@$(VERILATOR) --binary --timing --assert --coverage-line -MAKEFLAGS "$(COVERAGE_OPT)" -Wno-fatal -Wno-lint -Wno-style \
 	  -j 2 --top-module tb_kdb_sample_buf -Mdir $(SAMPLE_BUF_DIR)/coverage/obj \
 	  $(SAMPLE_BUF_RTL) $(SAMPLE_BUF_TB) > $(SAMPLE_BUF_DIR)/coverage/build.log 2>&1 \
 	  || { tail -n 20 $(SAMPLE_BUF_DIR)/coverage/build.log; echo "0 passed, 1 failed"; exit 1; }

@@ -29,6 +29,7 @@ test-sum:
 	exit $$status
 
 UNIT_COVERAGE += coverage-sum
+COVERAGE_DATA += $(SUM_BUILD)/coverage/layout0.dat $(SUM_BUILD)/coverage/layout1.dat
 
 # Run the same chain under Verilator for line and branch coverage
 .PHONY: coverage-sum
@@ -39,7 +40,7 @@ coverage-sum:
 	for layout in 0 1; do \
 	  dir=$(SUM_BUILD)/coverage/layout$$layout; log=$(SUM_BUILD)/coverage/run_layout$$layout.log; \
 	  echo "coverage-sum: building layout $$layout under Verilator"; \
-	  $(VERILATOR) --binary --timing --assert --coverage-line -Wno-fatal -Wno-lint \
+	  $(VERILATOR) --binary --timing --assert --coverage-line -MAKEFLAGS "$(COVERAGE_OPT)" -Wno-fatal -Wno-lint \
 	    -Wno-style -j 2 --top-module tb_beam_sum -GLAYOUT=$$layout -GSEED=$(SUM_SEED) \
 	    -GPERIODS=$(SUM_PERIODS) -Mdir $$dir $(SUM_RTL) $(SUM_TB) > $$dir.build.log 2>&1 \
 	    || { tail -n 20 $$dir.build.log; status=1; extra=$$((extra + 1)); continue; }; \
