@@ -143,12 +143,16 @@ coverage:
 mutants-draw:
 	@python3 dv/mutants/draw.py
 
+# Allow each run half an hour, because the delay test alone takes several
+# minutes and slows down further when every core runs a mutant.
+MUTANT_TIMEOUT := 1800
+
 mutants:
-	@python3 dv/mutants/run.py --all --jobs $(JOBS)
+	@python3 dv/mutants/run.py --all --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
 # The baseline of each unit comes from the logs of the last make test
 mutants-ci:
-	@python3 dv/mutants/run.py --jobs $(JOBS) --baseline-logs $(BUILD)/logs
+	@python3 dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --baseline-logs $(BUILD)/logs
 
 ci-tools:
 	@echo $(TEAM_TOOLS) $(VERILATOR) $(SLANG)
