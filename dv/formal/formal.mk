@@ -31,13 +31,15 @@ FORMAL_PROPERTY := (?:Assert failed in|Unreached cover statement at) [^:]+: (?:\
 
 .PHONY: formal formal-sva
 
-# A job passes only if the tool reports PASS within the time limit
+# A job passes only if the tool reports PASS within the time limit. Each task
+# has its own prefix, because tasks of one file running together would share
+# the solver's status database and can fail while it is being created.
 formal:
 	@mkdir -p $(FORMAL_BUILD); { \
 	for job in $(FORMAL_JOBS); do \
 	  unit=$${job%%:*}; task=$${job#*:}; \
-	  $(call formal_job,$$unit/$$task,timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$$unit \
-	    $(FORMAL_DIR)/$$unit/$$unit.sby $$task && grep -q ^PASS $(FORMAL_BUILD)/$${unit}_$$task/status,$(FORMAL_BUILD)/$${unit}_$$task.log); \
+	  $(call formal_job,$$unit/$$task,timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$$task/$$unit \
+	    $(FORMAL_DIR)/$$unit/$$unit.sby $$task && grep -q ^PASS $(FORMAL_BUILD)/$$task/$${unit}_$$task/status,$(FORMAL_BUILD)/$${unit}_$$task.log); \
 	done; } | $(RUN_CASES) --properties '$(FORMAL_PROPERTY)' --errors 'failed assertion|unreached cover|ERROR|DONE'
 
 # Every seed of every testbench must end with its own result line and no failure
