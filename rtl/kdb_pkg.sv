@@ -343,13 +343,4 @@ package kdb_pkg;
     logic [1:0] fir_bank;
   } kdb_use_t;
 
-  // Round half up: add half an LSB of the result, then shift arithmetically
-  function automatic logic signed [63:0] kdb_round_shift(input logic signed [63:0] value,
-                                                         input int unsigned shift);
-    logic signed [63:0] half;
-    if (shift == 0) return value;
-    half = 64'sd1 <<< (shift - 1);
-    return (value + half) >>> shift;
-  endfunction
-
 endpackage
