@@ -100,3 +100,10 @@ UNIT_TESTS += test-chain-reset
 test-chain-reset:
 	@export COCOTB_TEST_FILTER=chain_reset_one_slice; \
 	  $(call env_run,chain_reset,test_chain,kdb_chain4_layout,$(ENV_CHAIN_LAYOUT_RTL))
+
+# Longest line of full-scale DC through the baseband, on the layout slice
+UNIT_TESTS += test-top-dc
+
+.PHONY: test-top-dc
+test-top-dc:
+	@$(call env_run,top_dc,test_long_dc,$(ENV_TOP),$(ENV_TOP_RTL))
