@@ -389,7 +389,10 @@ module kdb_regs
   // cycle, and the table read starts from a register instead of the port.
   // The register has no reset and loads every cycle, so it also holds for an
   // access that was already under way when a reset ended.
+  // Only the table fields of the early decode are read
+  /* verilator lint_off UNUSEDSIGNAL */
   decode_t table_decode_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     table_decode_q <= decode_now;
