@@ -38,7 +38,9 @@ on the current RTL.
      - Integrators sized for the longest line (see case 10), with no-wrap
        assertions. The NCO phase is specified as an angle modulo 2^32.
      - Baseband unit test with 16,384 full-scale DC samples, assertions on
-       (``make test-baseband``)
+       (``make test-baseband``), and the top-level test of a 16,384-sample
+       line of full-scale DC after mixing at k = 20 and 20 MHz, bit-exact
+       against the model (``make test-top-dc``)
    * - 3
      - Owed FIFO termination beats have no bound. At k = 8, R = 2, four
        beams and back-to-back 256-sample lines with ``tready`` low, every
@@ -59,9 +61,10 @@ on the current RTL.
        valid. A disagreeing upstream is treated as zero and flagged, and
        every slice ORs its errors into the mark.
      - Summation chain unit test with a mismatching upstream
-       (``make test-sum``, in CI) and the four-slice top-level test with a
-       withheld descriptor (``make test-chain``, outside CI for its run
-       time)
+       (``make test-sum``), the four-slice top-level test with a withheld
+       descriptor (``make test-chain``, outside CI for its run time, run by
+       ``make test-long``) and the reset of one slice in a chain of four
+       layout slices (``make test-chain-reset``)
    * - 5
      - An early retrigger starves the next line's setup. Line A is
        triggered at sample 0 and line B at sample 30. A's constants hold
