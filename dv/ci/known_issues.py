@@ -9,9 +9,9 @@ from pathlib import Path
 CASE = re.compile(r"^  (pass|FAIL)  (\S+?):?(?:\s|$)")
 RESULT = re.compile(r"^(\d+) passed, (\d+) failed$")
 
-# The mutant runner's own line for an id, where it prints no case line
-MUTANT = re.compile(r"^(M\d+) \S+ \S+ \S+: (.+)$")
-MUTANT_WAIVED = re.compile(r"^(M\d+): survived, waived", re.MULTILINE)
+# The mutant runner's result line for an id, where it prints no case line
+MUTANT = re.compile(r"^(M\d+) (killed|survived|waived|equivalent|error)\b")
+MUTANT_PASSES = ("killed", "waived", "equivalent")
 
 
 def read_list(path, targets):
@@ -40,11 +40,10 @@ def read_cases(text):
         if match:
             cases[match.group(2)] = cases.get(match.group(2), True) and match.group(1) == "pass"
     if not cases:
-        waived = set(MUTANT_WAIVED.findall(text))
         for line in text.splitlines():
             match = MUTANT.match(line)
             if match:
-                cases[match.group(1)] = match.group(2) == "killed" or match.group(1) in waived
+                cases[match.group(1)] = match.group(2) in MUTANT_PASSES
     return cases
 
 
