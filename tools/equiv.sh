@@ -84,10 +84,15 @@ echo "equivalence: proving the netlist of $top against the $golden_kind"
 status=0
 (cd "$out" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
 tail -n 5 "$out/run.log"
+case $status in
+  0) echo "equivalence: equivalent" ;;
+  1) echo "equivalence: not equivalent (see $out/run.log)" ;;
+  2) echo "equivalence: undecided within the budget (see $out/run.log)" ;;
+  *) echo "equivalence: error (exit $status, see $out/run.log)" ;;
+esac
 if [ "$status" -eq 0 ]; then
   echo "1 passed, 0 failed"
 else
-  echo "equivalence: no proof (exit $status, see $out/run.log)"
   echo "0 passed, 1 failed"
   exit 1
 fi
