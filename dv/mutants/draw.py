@@ -139,8 +139,10 @@ def main():
                     "Test": targets.get(Path(path).name, "test-top"), "Result": "not run",
                 })
 
+    # Number after every id the table file names, so that the id of a row that left is never reused
     new_rows.sort(key=lambda row: (row["File"], row["Line"]))
-    first = len(table) + 1
+    named = [int(number) for number in re.findall(r"\bM(\d+)\b", TABLE.read_text())] if TABLE.exists() else []
+    first = max(named + [len(table)]) + 1
     for offset, row in enumerate(new_rows):
         row["Id"] = f"M{first + offset:02d}"
         print(f"{row['Id']} {row['Class']:8} {row['File']}:{row['Line']} {row['Operator']} -> {row['Test']}")
