@@ -102,6 +102,30 @@ def random_probe(rng, index):
     return probe
 
 
+def near_tie(nu):
+    """Fixed-aperture nu within 2^17 below a multiple of 2^41."""
+    return (nu % (1 << 41)) >= (1 << 41) - (1 << 17)
+
+
+def tie_inv_h(probe):
+    """Smallest 1/h, for h from 8 to 40 samples, that puts some context's nu on a tie."""
+    dm.encode(probe, CFG_BEAMS)
+    lats = sorted({dm.constants(probe, j, b)["l"] for j in range(CHANNELS) for b in range(probe.beams)})
+    found = []
+    for lat in lats:
+        if lat == 0:
+            continue
+        for k in range(-62, 63):
+            low, high = k * (1 << 41) - (1 << 17), k * (1 << 41) - 1
+            first, last = (-(-low // lat), high // lat) if lat > 0 else (-(-high // lat), low // lat)
+            for inv_h in range(max(first, (1 << 31) // 40), min(last, (1 << 31) // 8) + 1):
+                if abs(lat * inv_h) <= 1 << 47:
+                    found.append(inv_h)
+    if not found:
+        raise SystemExit(f"{probe.name}: no 1/h puts a context on a tie")
+    return min(found)
+
+
 def directed_probes():
     probes = []
 
@@ -152,6 +176,15 @@ def directed_probes():
     p = make_probe(elems, [(on, 0.0)] * 4, [0.0] * 4, [top, top + 1, top - 1, 0], 8, 1540, 3,
                    depth=512, fnum=1.0, name="window top")
     p.fixed_holdoff = TOP_HOLDOFF
+    probes.append(p)
+
+    # Fixed aperture with nu just below a multiple of 2^41, where the rounding term of the
+    # product carries into the window index
+    elems = flat_array(128, 0.3, 0)
+    on = elems[0][32]
+    p = make_probe(elems, [(on, 0.0)], [0.0] * 4, [0] * 4, 8, 1540, 4, depth=256,
+                   name="fixed aperture ties")
+    p.fixed_h = (1 << 31) / tie_inv_h(p)
     probes.append(p)
 
     # Convex R = 60 mm, 256 elements at 0.3 mm, one slice per position
@@ -339,6 +372,15 @@ def main():
                           f"{p.name}: no unclamped read on the window top")
                     check(counts[2] > 0 and counts[3] == counts[2] and exp["clamp_events"] > 0,
                           f"{p.name}: no clamped and flagged read above the window top")
+                if p.name == "fixed aperture ties":
+                    nu = np.zeros_like(p.table["fixed_idx"])
+                    for (s, e), chan in np.ndenumerate(p.table["chan"]):
+                        nu[s, e] = dm.constants(p, int(chan), int(p.table["beam"][s, e]))["l"] * p.regs["inv_h"]
+                    tie = near_tie(nu) & p.table["fixed_active"] & (p.table["beam"] < p.beams)
+                    reads = int(np.sum(exp["otherwise"] & tie[None, :, :]))
+                    note += (f", 1/h {p.regs['inv_h']}, {int(np.sum(tie))} contexts within 2^17 below "
+                             f"a multiple of 2^41, {reads} active reads of them")
+                    check(reads > 0, f"{p.name}: no active read of a context on a tie")
                 if p.name.startswith("convex R60"):
                     edge = int(np.max(np.where(act, pos_c / 16.0 - np.arange(p.depth)[:, None, None],
                                                -1e9)))
