@@ -129,7 +129,14 @@ module kdb_cascade
     end
   end
 
-  assign delay_tap = delay_line[HOP_STAGES*position_q];
+  // Tap the line once per position, so the two-bit strap selects among four taps
+  beat_t hop_tap[MAX_POSITION+1];
+
+  for (genvar hop = 0; hop <= MAX_POSITION; hop++) begin : g_tap
+    assign hop_tap[hop] = delay_line[HOP_STAGES*hop];
+  end
+
+  assign delay_tap = hop_tap[position_q];
 
   // Register own and upstream beats for the add
   kdb_cascade_t upstream;

@@ -294,6 +294,7 @@ module kdb_delay_engine
   track_t                          track_6;
   logic        [$clog2(STEPS)-1:0] pick;
   logic        [          D_W-1:0] d_new;
+  logic        [     STEP_W-10:0] e_pick;
   logic signed [          E_W-1:0] e_new;
 
   assign track_6 = track_q[TRY_LAST];
@@ -308,8 +309,18 @@ module kdb_delay_engine
     if (track_6.first) begin
       pick = ($clog2(STEPS))'(-STEP_MIN);
     end
-    d_new = d_try_6[pick];
-    e_new = E_W'({e_try_6[pick], sum_low_6});
+  end
+
+  // Select by one compare per step, because pick is five bits wide and an
+  // indexed read past the last step is unknown to the equivalence check
+  always_comb begin
+    d_new  = '0;
+    e_pick = '0;
+    for (int k = 0; k < STEPS; k++) begin
+      d_new  |= {D_W{pick == ($clog2(STEPS))'(k)}} & d_try_6[k];
+      e_pick |= {(STEP_W - 9) {pick == ($clog2(STEPS))'(k)}} & e_try_6[k];
+    end
+    e_new = E_W'({e_pick, sum_low_6});
   end
 
   // The facing term is written in stage 4 and the delay state in stage 7

@@ -44,6 +44,22 @@ module kdb_ram_sp #(
 `endif
 
     logic [WIDTH-1:0] mem[WORDS];
+    logic [WIDTH-1:0] read_word;
+
+    // Compare the address with every word when the depth is not a power of
+    // two, so an address past the last word reads zero instead of unknown
+    if (WORDS == (1 << AW)) begin : g_read_full
+      assign read_word = mem[addr];
+    end else begin : g_read_part
+      always_comb begin
+        read_word = '0;
+        for (int word = 0; word < WORDS; word++) begin
+          if (addr == AW'(word)) begin
+            read_word = mem[word];
+          end
+        end
+      end
+    end
 
     // Read-first single port
     always_ff @(posedge clk) begin
@@ -51,7 +67,7 @@ module kdb_ram_sp #(
         if (we) begin
           mem[addr] <= wdata;
         end
-        rdata <= mem[addr];
+        rdata <= read_word;
       end
     end
 
