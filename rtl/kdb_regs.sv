@@ -51,6 +51,7 @@ module kdb_regs
   localparam logic [APB_AW-1:0] ADDR_LINES_OUT = 12'h02C;
   localparam logic [APB_AW-1:0] ADDR_LINES_MARKED = 12'h030;
   localparam logic [APB_AW-1:0] ADDR_LINES_DROPPED = 12'h034;
+  localparam logic [APB_AW-1:0] ADDR_VERSION = 12'h038;
   localparam logic [APB_AW-1:0] ADDR_DESC_LINE = 12'h100;
   localparam logic [APB_AW-1:0] ADDR_DESC_DEPTH = 12'h104;
   localparam logic [APB_AW-1:0] ADDR_DESC_SCALE = 12'h108;
@@ -81,6 +82,8 @@ module kdb_regs
 
   // Identity and reset values
   localparam logic [APB_DW-1:0] BLOCK_ID = 32'h4B44_4246;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
   localparam int COUNTERS = 6;
   localparam int CNT_LINES_DONE = 0;
   localparam int CNT_LINES_ABORTED = 1;
@@ -108,6 +111,7 @@ module kdb_regs
     SEL_HOLDOFF,
     SEL_SETUP_CYCLES,
     SEL_COUNTER,
+    SEL_VERSION,
     SEL_DESC_LINE,
     SEL_DESC_DEPTH,
     SEL_DESC_SCALE,
@@ -197,6 +201,10 @@ module kdb_regs
           result.read_only = 1'b1;
           result.counter = 3'(int'(addr[5:2]) - int'(ADDR_LINES_DONE[5:2]));
         end
+        ADDR_VERSION: begin
+          result.sel = SEL_VERSION;
+          result.read_only = 1'b1;
+        end
         ADDR_DESC_LINE: result.sel = SEL_DESC_LINE;
         ADDR_DESC_DEPTH: result.sel = SEL_DESC_DEPTH;
         ADDR_DESC_SCALE: result.sel = SEL_DESC_SCALE;
@@ -276,7 +284,14 @@ module kdb_regs
       SEL_IRQ_MASK: read_value[FLAGS-1:0] = irq_mask_q;
       SEL_HOLDOFF: read_value[RING_AW-1:0] = holdoff_q;
       SEL_SETUP_CYCLES: read_value[15:0] = setup_cycles_q;
-      SEL_COUNTER: read_value = counter_q[decode_now.counter];
+      SEL_COUNTER: begin
+        for (int i = 0; i < COUNTERS; i++) begin
+          if (decode_now.counter == 3'(i)) begin
+            read_value = counter_q[i];
+          end
+        end
+      end
+      SEL_VERSION: read_value[15:0] = {VERSION_MAJOR, VERSION_MINOR};
       SEL_DESC_LINE: begin
         read_value[7:0]   = desc_q.line_id;
         read_value[10:8]  = desc_q.beams;

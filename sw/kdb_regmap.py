@@ -155,6 +155,16 @@ REGISTERS = {
             {'name': 'count', 'lsb': 0, 'width': 32, 'reset': 0, 'min': None, 'max': None},
         ],
     },
+    'VERSION': {
+        'offset': 0x038,
+        'access': 'RO',
+        'count': 1,
+        'stride': 0x0,
+        'fields': [
+            {'name': 'minor', 'lsb': 0, 'width': 8, 'reset': 0, 'min': None, 'max': None},
+            {'name': 'major', 'lsb': 8, 'width': 8, 'reset': 1, 'min': None, 'max': None},
+        ],
+    },
     'DESC_LINE': {
         'offset': 0x100,
         'access': 'RW',

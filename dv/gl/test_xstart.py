@@ -4,9 +4,10 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from kdb_env import REGS, KdbEnv, Results, case_seed, cycle_now, slice_sizes
+from kdb_map import REGMAP
 
 CONTROLS = ("m_axis_tvalid", "cascade_out_valid", "s_apb_pready", "s_apb_pslverr", "irq")
-STATUS_REGISTERS = ("ID", "CONFIG", "STATUS", "FLAGS", "SETUP_CYCLES", "LINES_DONE",
+STATUS_REGISTERS = ("ID", "VERSION", "CONFIG", "STATUS", "FLAGS", "SETUP_CYCLES", "LINES_DONE",
                     "LINES_ABORTED", "TRIG_IGNORED", "LINES_OUT", "LINES_MARKED", "LINES_DROPPED")
 WATCH_CYCLES = 64
 
@@ -68,12 +69,19 @@ async def controls_known_after_reset(dut):
                   unknown[:8])
 
     # Read the identification and status registers
+    values = {}
     for name in STATUS_REGISTERS:
         ready, error, data = await raw_read(env, REGS[name])
         known = ready.is_resolvable and error.is_resolvable and data.is_resolvable
         results.check(known, f"{name} read: pready {ready}, pslverr {error}, prdata {data}")
         if known:
             env.model_port.log(cycle_now(), 1, "read", REGS[name], int(data), int(error), True, None)
+            values[name] = int(data)
+
+    # Check the version against the register map
+    version = REGMAP["VERSION"].reset_value()
+    results.check(values.get("VERSION") == version,
+                  f"VERSION reads {values.get('VERSION')}, the register map gives {version}")
     mismatches = env.apb_errors()
     results.check(not mismatches, "status reads match the model's reset values", mismatches)
     results.finish()

@@ -124,6 +124,7 @@ LAMBDA_W = 26
 WEIGHT_ONE = 32768
 CHUNK = 256
 ID_VALUE = 0x4B444246
+VERSION_VALUE = 0x0100
 
 FLAG_NAMES = ("trig_empty", "trig_full", "abort", "cascade", "setup_late", "spacing",
               "clamp", "saturate", "fifo_full", "line_drop")
@@ -501,6 +502,8 @@ class SliceModel:
             return self.regs[register.offset]
         if name == "ID":
             return ID_VALUE
+        if name == "VERSION":
+            return VERSION_VALUE
         if name == "CONFIG":
             return (self.channels & 0xFF) | (self.cfg_beams << 8) | (self.position << 12) | (
                 int(self.terminal) << 14)

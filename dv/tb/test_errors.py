@@ -190,7 +190,7 @@ async def register_errors(dut):
     results = env.results
 
     # Check accesses that fail or read zero
-    for addr in (0x038, 0x0FC, 0x1A4, 0x3FC):
+    for addr in (0x03C, 0x0FC, 0x1A4, 0x3FC):
         _value, ok = await env.read(addr)
         results.check(not ok, f"read of unmapped 0x{addr:03x} fails")
     results.check(not await env.write(REGS["ID"], 1), "write to ID fails")

@@ -6,8 +6,10 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 from kdb_env import (REGS, check_against_model, cycle_now, flag_mask, make_env, push_line,
                      random_samples, read_status)
+from kdb_map import REGMAP
 
 TAIL = 120
+VERSION_RESET = REGMAP["VERSION"].reset_value()
 
 
 def line_args(env, **extra):
@@ -68,6 +70,9 @@ async def reset_mid_line(dut):
 
     # Registers are back at reset values, then a new line runs clean
     await read_status(env)
+    value, ok = await env.read(REGS["VERSION"])
+    env.results.check(ok and value == VERSION_RESET,
+                      f"VERSION after reset: 0x{value:08x}, map 0x{VERSION_RESET:08x}")
     for name in ("IRQ_MASK", "HOLDOFF", "DESC_DEPTH", "DESC_LINE"):
         await env.read(REGS[name])
     env.host.forget(reset=True)
@@ -103,6 +108,9 @@ async def first_cycle_after_reset(dut):
     value, error, _cycle, waits = await task
     env.results.check(value == 0x4B444246 and not error and waits == 1,
                       f"read of ID right after reset: 0x{value:08x}, {waits} wait states")
+    value, ok = await env.read(REGS["VERSION"])
+    env.results.check(ok and value == VERSION_RESET,
+                      f"read of VERSION after reset: 0x{value:08x}, map 0x{VERSION_RESET:08x}")
     await env.idle_periods(4)
     flags = await env.flags()
     env.results.check(flags & flag_mask("trig_empty"),

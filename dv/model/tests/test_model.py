@@ -43,6 +43,7 @@ def beats_by_line(beats, beams):
 def test_reset_values_and_access_rules():
     model = km.SliceModel(channels=16, beams=2, position=2, terminal=False)
     assert model.apb_read(ADDR["ID"]) == (0x4B444246, True)
+    assert model.apb_read(ADDR["VERSION"]) == (REGMAP["VERSION"].reset_value(), True)
     assert model.apb_read(ADDR["CONFIG"]) == (16 | 2 << 8 | 2 << 12, True)
     assert model.apb_read(ADDR["HOLDOFF"]) == (512, True)
     assert model.apb_read(ADDR["DESC_DEPTH"]) == (256, True)
@@ -56,9 +57,10 @@ def test_reset_values_and_access_rules():
     assert model.apb_read(ADDR["DESC_PUSH"]) == (0, True)
     assert model.apb_read(ADDR["CTRL"]) == (0, True)
     assert not model.apb_write(ADDR["ID"], 1)
+    assert not model.apb_write(ADDR["VERSION"], 1)
     assert not model.apb_write(ADDR["LINES_OUT"], 1)
     assert not model.apb_write(ADDR["IRQ_MASK"], 1, strb=0x3)
-    for addr in (0x038, 0x138, 0x1A4, 0x400 + 16 * 0x10, 0xD00 + 31 * 4, 0xE00, 0x002, 0x019,
+    for addr in (0x03C, 0x138, 0x1A4, 0x400 + 16 * 0x10, 0xD00 + 31 * 4, 0xE00, 0x002, 0x019,
                  0x01A, 0x01B, 0x401, 0x802):
         assert not model.apb_read(addr)[1]
         assert not model.apb_write(addr, 0)

@@ -12,7 +12,7 @@ module tb_kdb_regs;
   localparam int ACC_WO = 3;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam logic [11:0] UNMAPPED[12] = '{
-      12'h038,
+      12'h03C,
       12'h0FC,
       12'h1A4,
       12'h138,
