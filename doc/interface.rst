@@ -36,14 +36,19 @@ A slice has only this one reset. In a four-slice chain, resetting one slice
 alone empties its queue and line table while the others continue. Its
 cascade output is then not valid, so downstream slices treat its contribution
 as zero and mark the affected lines (see `Cascade`_), until the host gives the
-reset slice descriptors again. Because lines are matched by the line number
+reset slice descriptors again. A reset inside a period ends the slice's beats
+at once. The next slice down then keeps the upstream words of the beats that
+arrived before the reset, adds zero in place of the upstream from the first
+beat with the valid low to the end of the period, and marks that period.
+Because lines are matched by the line number
 that the host writes into each descriptor, the next line that every slice
 commits with the same number is summed in full again.
 
 The lines that the reset slice held are lost in that slice only. The other
 slices run them to their end, so each of them reaches the terminal output
-with all its beats and the mark, and without the reset slice's sums from the
-first period that the slice had not sent when its reset was asserted. A
+with all its beats and the mark, and without the sums of the reset slice and
+of the slices above it from the first beat that the reset slice had not sent
+when its reset was asserted. A
 reset of the terminal slice empties its output FIFO instead, so the line it
 was delivering gets no further beat and no ``tlast``. Before the line that is
 to be summed in full, the host must rewrite the reset slice's tables and
@@ -228,8 +233,9 @@ Errors
      - Running line truncated and marked, or dropped whole under 256
        samples, new line starts if it can
      - ``abort``
-   * - Upstream cascade disagrees
-     - Upstream treated as zero for the period, line marked
+   * - Upstream cascade disagrees, or its valid drops inside a period
+     - Upstream treated as zero for the period, or from the dropped beat
+       on, line marked
      - ``cascade``
    * - Setup not finished at a line's first output
      - Line dropped, termination beats only
@@ -526,11 +532,24 @@ result in three stages, so the hop costs three cycles, and it delays its own
 sums by 3p cycles so that every slice adds the same output sample. The head
 slice ignores its input. A slice compares the upstream valid, tag and first flag
 with its own in the first beat of each period in which either is valid. If
-they disagree, it treats the upstream as zero for the whole period, marks the
-period and sets ``cascade``. A slice with no output of its own in that
-period sends nothing downstream (valid low). A dropped line's turn is sent
-with zero sums, the first flag and the mark. Each slice ORs its own line mark into the mark
-bit. The terminal slice also drives its cascade output.
+they agree and the upstream is valid, the slice accepts the upstream for the
+period. If they disagree, it treats the upstream as zero for the whole period,
+marks the period and sets ``cascade``. A slice with no output of its own in
+that period sends nothing downstream (valid low). A dropped line's turn is
+sent with zero sums, the first flag and the mark.
+
+On every later beat of a period whose upstream it accepted, the slice checks
+the upstream valid again. If the valid is low on such a beat, which happens
+when the upstream slice is reset inside the period, the slice adds zero from
+that beat to the end of the period, marks the period and sets ``cascade``.
+``cascade`` is set at most once per period.
+
+The mark that a slice sends on a beat is the OR of its own line mark, of any
+mark it raised on this or an earlier beat of the period, and of the upstream
+mark of every beat of the period up to this one that it added. The mark of a
+period is the OR of the marks of its beats, so a mark raised on a later beat
+reaches the terminal output of that period. The terminal slice also drives
+its cascade output.
 
 Coherence weighting
 -------------------
@@ -596,7 +615,7 @@ beam, ``tuser[0]`` is 1 on the beam's first beat of the line, ``tuser[1]`` is
 the line mark on the beam's last beat and 0 elsewhere, and ``tlast`` is 1 on
 the beam's last beat. Every beam of every delivered line ends with exactly
 one ``tlast`` beat. A line is marked when any of its periods was marked in
-any slice (abort, spacing, cascade disagreement) or when its output
+any slice (abort, spacing, cascade disagreement or drop) or when its output
 overflowed the FIFO.
 
 The output FIFO holds 2,048 beats. When a beat does not fit, the rest of
@@ -618,7 +637,7 @@ among them with the mark. A line that reaches the output is counted either
 in ``LINES_OUT`` or in ``LINES_DROPPED``. ``LINES_DONE`` counts lines whose
 last output period was issued, so a dropped line, which has no output
 period, is not counted there. A spacing error marks every line that still
-has an output period to come. A cascade disagreement marks the period, and
+has an output period to come. A cascade disagreement or drop marks the period, and
 so the line at the output. Inactive contexts never set ``saturate``.
 
 Latency

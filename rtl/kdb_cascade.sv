@@ -153,6 +153,8 @@ module kdb_cascade
 
   // Judge the upstream on the first beat of the period
   logic head;
+  logic later_beat;
+  logic drop_now;
   logic both_idle;
   logic agree_now;
   logic mismatch_now;
@@ -172,6 +174,13 @@ module kdb_cascade
   assign use_now = !head && upstream.valid && agree_now;
   assign mark_now = own_beat.tag.mark || (use_now && upstream.mark) || mismatch_now;
 
+  // Recheck the upstream valid on later beats
+  // An upstream slice that is reset inside a period drops its valid and sends
+  // zeros. Stop adding it from that beat on and mark the period, so the lost
+  // sums never leave the chain unmarked.
+  assign later_beat = own_beat.slot && !own_beat.first_beat;
+  assign drop_now = later_beat && use_held && !upstream.valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       use_held  <= 1'b0;
@@ -179,11 +188,16 @@ module kdb_cascade
     end else if (own_beat.first_beat) begin
       use_held  <= use_now;
       mark_held <= mark_now;
+    end else if (later_beat) begin
+      use_held  <= use_upstream;
+      mark_held <= beat_mark;
     end
   end
 
-  assign use_upstream = own_beat.first_beat ? use_now : use_held;
-  assign beat_mark    = own_beat.first_beat ? mark_now : mark_held;
+  // Collect the mark of every accepted beat
+  assign use_upstream = own_beat.first_beat ? use_now : use_held && upstream.valid;
+  assign beat_mark = own_beat.first_beat ? mark_now
+      : mark_held || (use_upstream && upstream.mark) || drop_now;
 
   // Add the low halves of the words and carry the high halves
   judged_t judged;
@@ -269,6 +283,8 @@ module kdb_cascade
       if (judged.first_beat) begin
         final_tag      <= judged.tag;
         final_tag.mark <= judged.mark;
+      end else if (judged.slot) begin
+        final_tag.mark <= final_tag.mark || judged.mark;
       end
     end
   end
@@ -287,7 +303,7 @@ module kdb_cascade
   // Raise events, saturation once per period
   logic saturated_held;
   logic saturated_any;
-  logic mismatch_seen;
+  logic upstream_lost;
 
   assign saturated_any = judged.tag.valid && |word_saturated;
 
@@ -301,9 +317,9 @@ module kdb_cascade
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mismatch_seen <= 1'b0;
+      upstream_lost <= 1'b0;
     end else begin
-      mismatch_seen <= own_beat.first_beat && mismatch_now;
+      upstream_lost <= (own_beat.first_beat && mismatch_now) || drop_now;
     end
   end
 
@@ -312,7 +328,7 @@ module kdb_cascade
       evt_o <= '0;
     end else begin
       evt_o <= '0;
-      evt_o.flag[FLAG_CASCADE] <= mismatch_seen;
+      evt_o.flag[FLAG_CASCADE] <= upstream_lost;
       evt_o.flag[FLAG_SATURATE] <= judged.last_beat
                                 && (saturated_any || (saturated_held && !judged.first_beat));
     end
@@ -364,6 +380,22 @@ module kdb_cascade
       |-> ##(HOP_STAGES - 1) cascade_o.valid && upstream_was_valid[HOP_STAGES-2]
       && upstream_was_tag[HOP_STAGES-2] == cascade_o.tag)
   else $error("hop latency is not %0d cycles", HOP_STAGES);
+
+  // A lost upstream adds zero to the end of the period and marks it
+  a_drop_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      later_beat && (!upstream.valid || !use_held) |-> !use_upstream)
+  else $error("upstream added after its valid dropped");
+
+  a_drop_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_now |=> judged.mark ##1 evt_o.flag[FLAG_CASCADE])
+  else $error("dropped upstream left the period unmarked");
+
+  a_mark_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      judged.slot && !judged.last_beat && judged.mark |=> judged.slot && judged.mark)
+  else $error("mark cleared inside a period");
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) cascade_o.valid |-> !$isunknown(cascade_o))

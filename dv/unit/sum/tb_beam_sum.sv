@@ -16,17 +16,21 @@ module tb_beam_sum;
   localparam int WATCHDOG = PERIODS * 16 + 400;
   localparam int HOP_CYCLES = 3;
 
+  localparam int DROP_FIRST_PERIOD = 10;
+
   typedef logic [2*BEATS-1:0][SUM_W-1:0] words_t;
 
   typedef struct {
-    kdb_out_tag_t tag;
-    words_t       words;
-    longint       start;
+    kdb_out_tag_t     tag;
+    logic [BEATS-1:0] marks;
+    words_t           words;
+    longint           start;
   } expect_t;
 
   typedef struct {
     bit     active;
     bit     data;
+    int     drop_beat;
     words_t words;
   } tamper_t;
 
@@ -46,6 +50,7 @@ module tb_beam_sum;
   expect_t      expect_sums           [SLICES] [    $];
   expect_t      expect_beats          [SLICES] [    $];
   tamper_t      tampers               [     $];
+  int           directed_drops = 0;
   int           cascade_flags_expected[SLICES];
   int           cascade_flags_seen    [SLICES];
   int           saturate_expected     [SLICES];
@@ -90,6 +95,12 @@ module tb_beam_sum;
     cascade_in[1]       = cascade_out[0];
     if (link_tamper.active && cascade_out[0].valid && link_tamper.data) begin
       cascade_in[1].data = {link_tamper.words[2*link_beat+1], link_tamper.words[2*link_beat]};
+    end
+
+    // Zero the link from the drop beat on, as a reset upstream slice does
+    if (link_tamper.active && cascade_out[0].valid && link_tamper.drop_beat > 0
+        && link_beat >= link_tamper.drop_beat) begin
+      cascade_in[1] = '0;
     end
     cascade_in[2] = cascade_out[1];
     cascade_in[3] = cascade_out[2];
@@ -156,21 +167,23 @@ module tb_beam_sum;
 
   // Draw one period, drive its eight slots and queue the expected results
   task automatic run_period(int period);
-    kdb_out_tag_t       tags      [SLICES];
-    kdb_out_tag_t       base;
-    words_t             own       [SLICES];
-    kdb_term_t          terms     [SLICES] [SLOTS][LANES];
-    int                 scenario;
-    int                 victim;
-    int                 style;
-    int                 gap;
-    tamper_t            tamper;
-    bit                 up_valid;
-    logic         [7:0] up_tag;
-    bit                 up_first;
-    bit                 up_mark;
-    words_t             up_words;
-    bit                 saturated;
+    kdb_out_tag_t             tags          [SLICES];
+    kdb_out_tag_t             base;
+    words_t                   own           [SLICES];
+    kdb_term_t                terms         [SLICES] [SLOTS][LANES];
+    int                       scenario;
+    int                       victim;
+    int                       style;
+    int                       gap;
+    tamper_t                  tamper;
+    bit                       up_valid;
+    logic         [      7:0] up_tag;
+    bit                       up_first;
+    logic         [BEATS-1:0] up_marks;
+    logic         [BEATS-1:0] up_beat_valid;
+    words_t                   up_words;
+    bit                       directed_drop;
+    bit                       saturated;
 
     // Pick the period tag
     base         = '0;
@@ -186,7 +199,17 @@ module tb_beam_sum;
 
     // Make one slice disagree now and then
     scenario = $urandom_range(0, 9);
-    victim   = $urandom_range(0, SLICES - 1);
+
+    // Drop the head output after beat 0 in a run of directed periods
+    directed_drop = period >= DROP_FIRST_PERIOD && period < DROP_FIRST_PERIOD + BEATS - 1;
+    if (directed_drop) begin
+      scenario = 4;
+      for (int p = 0; p < SLICES; p++) begin
+        tags[p].valid = 1'b1;
+        tags[p].drop  = 1'b0;
+      end
+    end
+    victim = $urandom_range(0, SLICES - 1);
     if (scenario == 0) tags[victim].line_id = tags[victim].line_id + 8'($urandom_range(1, 255));
     if (scenario == 1) tags[victim].first = !tags[victim].first;
     if (scenario == 2) begin
@@ -220,7 +243,12 @@ module tb_beam_sum;
 
     // Replace the head output on the first link now and then
     tamper.active = tags[0].valid;
-    tamper.data   = $urandom_range(0, 5) == 0;
+    tamper.data = $urandom_range(0, 5) == 0;
+    tamper.drop_beat = 0;
+    if (directed_drop) tamper.drop_beat = period - DROP_FIRST_PERIOD + 1;
+    else if (scenario == 4 && $urandom_range(0, 1) == 0) begin
+      tamper.drop_beat = $urandom_range(1, BEATS - 1);
+    end
     for (int w = 0; w < 2 * BEATS; w++) begin
       case ($urandom_range(
           0, 2
@@ -232,35 +260,55 @@ module tb_beam_sum;
       if (w >= WORDS) tamper.words[w] = '0;
     end
 
-    // Reference chain: own plus agreeing upstream, saturated per word
+    // Reference chain: own plus agreeing upstream, saturated per word. An
+    // accepted upstream whose valid drops on a later beat adds zero from that
+    // beat on and marks the period.
     for (int p = 0; p < SLICES; p++) begin
       expect_t result;
       bit      mismatch;
       bit      use_up;
+      bit      dropped;
+      bit      run_mark;
       result.tag   = tags[p];
       result.start = cycle;
       mismatch     = 0;
       use_up       = 0;
+      dropped      = 0;
       saturated    = 0;
       if (p > 0 && (tags[p].valid || up_valid)) begin
         mismatch = !(up_valid == tags[p].valid && up_tag == tags[p].line_id
                      && up_first == tags[p].first);
         use_up = up_valid && !mismatch;
       end
-      for (int w = 0; w < 2 * BEATS; w++) begin
-        result.words[w] = sat_add(own[p][w], use_up ? up_words[w] : '0, saturated);
+      run_mark = tags[p].mark || mismatch;
+      for (int beat = 0; beat < BEATS; beat++) begin
+        if (use_up && beat > 0 && !up_beat_valid[beat]) begin
+          use_up   = 0;
+          dropped  = 1;
+          run_mark = 1;
+        end
+        if (use_up) run_mark |= up_marks[beat];
+        result.marks[beat] = run_mark;
+        for (int w = 2 * beat; w < 2 * beat + 2; w++) begin
+          result.words[w] = sat_add(own[p][w], use_up ? up_words[w] : '0, saturated);
+        end
       end
-      result.tag.mark = tags[p].mark || (use_up && up_mark) || mismatch;
-      if (mismatch) cascade_flags_expected[p]++;
+      result.tag.mark = run_mark;
+      if (mismatch || dropped) cascade_flags_expected[p]++;
+      if (dropped && directed_drop) directed_drops++;
       if (saturated && tags[p].valid) saturate_expected[p]++;
       expect_sums[p].push_back(result);
       if (tags[p].valid) expect_beats[p].push_back(result);
-      up_valid = tags[p].valid;
-      up_tag   = tags[p].line_id;
-      up_first = tags[p].first;
-      up_mark  = result.tag.mark;
-      up_words = result.words;
+      up_valid      = tags[p].valid;
+      up_tag        = tags[p].line_id;
+      up_first      = tags[p].first;
+      up_marks      = result.marks;
+      up_beat_valid = '1;
+      up_words      = result.words;
       if (p == 0 && tamper.active && tamper.data) up_words = tamper.words;
+      if (p == 0 && tamper.active && tamper.drop_beat > 0) begin
+        for (int beat = tamper.drop_beat; beat < BEATS; beat++) up_beat_valid[beat] = 1'b0;
+      end
     end
     if (tamper.active) tampers.push_back(tamper);
 
@@ -343,14 +391,16 @@ module tb_beam_sum;
           data_ref = {exp.words[2*beat_index+1], exp.words[2*beat_index]};
           if (beat_index == 0) check_latency(beat_latency, cycle - exp.start - HOP_CYCLES * p, p, "cascade");
           if (cascade_out[p].data == data_ref && cascade_out[p].tag == exp.tag.line_id
-              && cascade_out[p].first == exp.tag.first && cascade_out[p].mark == exp.tag.mark) begin
+              && cascade_out[p].first == exp.tag.first
+              && cascade_out[p].mark == exp.marks[beat_index]) begin
             passed++;
           end else begin
             failed++;
             $error(
                 "slice %0d beat %0d: got %h tag %h first %b mark %b, expected %h tag %h first %b mark %b",
                 p, beat_index, cascade_out[p].data, cascade_out[p].tag, cascade_out[p].first,
-                cascade_out[p].mark, data_ref, exp.tag.line_id, exp.tag.first, exp.tag.mark);
+                cascade_out[p].mark, data_ref, exp.tag.line_id, exp.tag.first,
+                exp.marks[beat_index]);
           end
           if (beat_index == BEATS - 1) begin
             beat_index = 0;
@@ -412,6 +462,17 @@ module tb_beam_sum;
       end
       $display("slice %0d: %0d cascade flags, %0d saturate flags", p, cascade_flags_seen[p],
                saturate_seen[p]);
+    end
+
+    // Every directed drop must have met an accepted upstream
+    if (directed_drops == BEATS - 1) begin
+      passed++;
+      $display("cascade drop: %0d directed periods lost their upstream from beats 1 to %0d",
+               directed_drops, BEATS - 1);
+    end else begin
+      failed++;
+      $error("cascade drop: %0d directed periods lost their upstream, expected %0d",
+             directed_drops, BEATS - 1);
     end
 
     // Each hop costs the same number of cycles
