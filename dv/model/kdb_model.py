@@ -72,6 +72,10 @@ SliceModel(channels=64, beams=4, position=0, terminal=True)
       whose completing beat carried the mark.
     * A slice with no output of its own in a period sends nothing on the
       cascade, and flags ``cascade`` when its upstream is valid.
+    * A slice that accepted its upstream on a period's first beat adds zero
+      from the first later beat on which the upstream valid is low, marks
+      that period and flags ``cascade``. ``CascadeWord.valid_beats`` gives
+      the leading beats that an upstream sent (None for all of them).
     * HOLDOFF writes whose field value is outside 256 to 1,014 fail.
       Addresses with bits 1:0 nonzero are unmapped.
 
@@ -98,6 +102,12 @@ ChainModel(n=4, channels=64, beams=4)
     ``writer(position)`` (a ``write(addr, value)`` callback for the host).
     ``spacing_error()``, ``trigger()`` and ``flush()`` act on every slice.
     ``reset_slice(position)`` resets one slice between two periods.
+    ``reset_slice(position, beats)`` resets it while it sends the next
+    period: its word of that period keeps only its first ``beats`` beats, and
+    the reset follows that period.
+    ``cascade_out``, ``beats`` and ``beat_periods`` of a slice run on across
+    its reset, and ``resets`` holds (position, beats, cascade words) with the
+    lengths of the slice's lists at each reset.
 """
 
 from collections import deque, namedtuple
@@ -145,6 +155,7 @@ class CascadeWord:
     first: bool
     mark: bool
     sums: list
+    valid_beats: int = None
 
     def beats(self):
         mask = 0xFFFFFFFF
@@ -701,13 +712,19 @@ class SliceModel:
             self._flag("cascade")
             return (None if own is None else
                     CascadeWord(now, own.tag, own.first, True, list(own.sums))), False
+
+        # Check the upstream valid again on every later beat
+        kept = len(own.sums) if upstream.valid_beats is None else 2 * upstream.valid_beats
+        cut = kept < len(own.sums)
+        if cut:
+            self._flag("cascade")
         sums = []
-        for mine, theirs in zip(own.sums, upstream.sums):
-            total, saturated = ka.sat(mine + theirs, 32)
+        for index, (mine, theirs) in enumerate(zip(own.sums, upstream.sums)):
+            total, saturated = ka.sat(mine + (theirs if index < kept else 0), 32)
             if saturated:
                 self._saturate("cascade")
             sums.append(total)
-        return CascadeWord(now, own.tag, own.first, own.mark or upstream.mark, sums), True
+        return CascadeWord(now, own.tag, own.first, own.mark or upstream.mark or cut, sums), True
 
     # Delay, interpolation and sums
 
@@ -949,6 +966,8 @@ class ChainModel:
         self.channels = channels
         self.slices = [SliceModel(channels, beams, position, position == n - 1, record_reads,
                                   setup_periods) for position in range(n)]
+        self.cuts = {}
+        self.resets = []
 
     @property
     def terminal(self):
@@ -969,8 +988,20 @@ class ChainModel:
             return self.slices[position].apb_write(addr, value)
         return write
 
-    def reset_slice(self, position):
-        self.slices[position].reset()
+    def reset_slice(self, position, beats=None):
+        if beats is None:
+            self._reset(position)
+        else:
+            self.cuts[position] = beats
+
+    def _reset(self, position):
+        part = self.slices[position]
+        history = (part.cascade_out, part.beats, part.beat_periods)
+        self.resets.append((position, len(part.beats), len(part.cascade_out)))
+        part.reset()
+
+        # Keep the results of before the reset
+        part.cascade_out, part.beats, part.beat_periods = history
 
     def trigger(self):
         for part in self.slices:
@@ -983,9 +1014,24 @@ class ChainModel:
     def period(self, samples, triggers_before=0, pops=None):
         samples = np.asarray(samples, dtype=np.int64)
         word = None
+        reset = []
         for part in self.slices:
             chunk = samples[part.position * self.channels:(part.position + 1) * self.channels]
             word = part.period(chunk, triggers_before, word, pops if part.terminal else None)
+
+            # Cut the word of a slice reset during its beats
+            beats = self.cuts.pop(part.position, None)
+            if beats is None:
+                continue
+            reset.append(part.position)
+            if word is not None:
+                part.cascade_out.pop()
+                word = None if beats <= 0 else CascadeWord(word.period, word.tag, word.first,
+                                                           word.mark, list(word.sums), beats)
+                if word is not None:
+                    part.cascade_out.append(word)
+        for position in reset:
+            self._reset(position)
         return word
 
     def flush(self):

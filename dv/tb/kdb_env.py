@@ -335,7 +335,7 @@ class ModelPort:
             elif kind == "reset":
                 self.model = self.factory()
             elif kind == "reset_slice":
-                model.reset_slice(args[0])
+                model.reset_slice(*args)
         self.events = []
 
 

@@ -738,6 +738,70 @@ def test_chain_withheld_descriptor_marks_line():
     assert chain.terminal.counters["LINES_MARKED"] == 1
 
 
+def chain_with_line(line_id=5):
+    chain = km.ChainModel()
+    host = kh.Beamformer([chain.writer(p) for p in range(4)])
+    host.line(elements=256, depth=256, steer_deg=(-3.0, 3.0), holdoff=300, line_id=line_id)
+    return chain
+
+
+def test_chain_reset_inside_period_adds_zero_from_cut():
+    rng = np.random.default_rng(5)
+    whole = chain_with_line()
+    cut = chain_with_line()
+    cascade = 1 << km.FLAG_BIT["cascade"]
+    for period in range(700):
+        row = rng.integers(-3000, 3000, 256)
+        if period == 400:
+            cut.reset_slice(1, 2)
+        whole.period(row, int(period == 0))
+        cut.period(row, int(period == 0))
+        if period == 400:
+            # Expect the flag downstream from the cut period alone
+            assert cut.slices[2].flags == cascade and whole.slices[2].flags == 0
+    whole.flush()
+    cut.flush()
+
+    # Check that slice 1 sent two beats of output 100 and nothing after its reset
+    assert cut.resets == [(1, 0, 101)]
+    assert [w.valid_beats for w in cut.slices[1].cascade_out[99:]] == [None, 2]
+
+    # Expect slice 2 to add the four words of those beats, then only its own sums
+    upstream = whole.slices[1].cascade_out[100].sums
+    total = whole.slices[2].cascade_out[100].sums
+    own = [t - u for t, u in zip(total, upstream)]
+    word = cut.slices[2].cascade_out[100]
+    assert word.sums == total[:4] + own[4:] and word.mark
+    assert not cut.slices[2].cascade_out[99].mark
+    marks = [w.mark for w in cut.terminal.cascade_out]
+    assert marks == [False] * 100 + [True] * 156
+    assert cut.terminal.beats[-1].tuser & 2 and not whole.terminal.beats[-1].tuser & 2
+    assert [part.flags for part in cut.slices] == [0, cascade, cascade, 0]
+
+
+def test_chain_terminal_reset_keeps_results():
+    rng = np.random.default_rng(6)
+    whole = chain_with_line()
+    reset = chain_with_line()
+    for period in range(700):
+        row = rng.integers(-3000, 3000, 256)
+        if period == 400:
+            reset.reset_slice(3)
+            kept = len(reset.terminal.beats)
+        whole.period(row, int(period == 0))
+        reset.period(row, int(period == 0))
+    whole.flush()
+    reset.flush()
+
+    # Check that the line in flight gets no further beat and earlier results stay
+    assert reset.resets == [(3, kept, 100)]
+    assert 0 < kept < len(whole.terminal.beats)
+    assert reset.terminal.beats == whole.terminal.beats[:kept]
+    assert reset.terminal.cascade_out == whole.terminal.cascade_out[:100]
+    assert [part.flags for part in reset.slices] == [0, 0, 0, 1 << km.FLAG_BIT["cascade"]]
+    assert reset.terminal.counters["LINES_OUT"] == 0
+
+
 # Coherence and baseband
 
 
