@@ -299,6 +299,15 @@ Requests that meet
        holder (a line that acquired nothing)
      - The write is judged on the holders before the trigger, so it fails.
        A write one cycle later completes.
+   * - Table or ``HOLDOFF`` write in the cycle in which a line table entry is
+       freed
+     - The entry is freed two cycles after the accepted sample enable that
+       starts the 64th period after the line's last output period, which is
+       the enable of line sample N + L + 63 (L + 64 for a dropped line).
+       With that enable high in cycle s, a write whose ``pready`` is high in
+       cycle s + 2 is judged on the holders before the free, so it fails if
+       the freed line was the table's last holder. A write in cycle s + 3
+       completes.
    * - Flag set and write-one-to-clear in one cycle
      - The flag stays set.
    * - Counter increment in the cycle of a read

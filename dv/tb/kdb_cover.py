@@ -7,7 +7,8 @@ from kdb_env import FLAG_BITS
 GEOMETRIES = ["phased", "linear", "convex"]
 FLAGS_REACHABLE = ["trig_empty", "trig_full", "abort", "spacing", "clamp", "saturate", "fifo_full",
                    "line_drop"]
-MEETINGS = ["flag set and clear", "counter and read", "table write and release"]
+MEETINGS = ["flag set and clear", "counter and read", "table write and release",
+            "table write and free"]
 
 
 @CoverPoint("top.line.beams", xf=lambda args: args["beams"], bins=["one", "all built"])

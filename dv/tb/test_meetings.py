@@ -1,11 +1,14 @@
 """APB accesses in the cycle in which a trigger takes effect."""
 
+import copy
+
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
 import kdb_cover
 from kdb_env import (REGS, TABLES, check_against_model, cycle_now, flag_mask, flag_names, make_env,
-                     push_line, read_status)
+                     push_line, random_samples, read_status)
 
 SWEEP = range(-2, 3)
 LINE = dict(geom="linear", dax=None, decim=4, window="hann", fir="comp")
@@ -228,5 +231,63 @@ async def table_write_meets_release(dut):
         await ClockCycles(env.clock, 4)
     await read_status(env)
     check_against_model(env, "table write meets release", cascade=False)
+    env.results.finish()
+    env.stop()
+
+
+def free_period(env, line_id):
+    """Period in whose enable the model frees the line's table entry, stepping a copy of it."""
+    env.sync_model()
+    scratch = copy.deepcopy(env.model)
+    while any(line.line_id == line_id for line in scratch.table):
+        scratch.period(np.zeros(env.channels, dtype=int))
+    return scratch.count - 1
+
+
+@cocotb.test()
+async def table_write_meets_free(dut):
+    """Write window bank 1 around the cycle in which its holder's line table entry is freed."""
+    env = await make_env(dut, k=10, name="table_write_meets_free")
+    rng = np.random.default_rng(env.seed + 50)
+    window = TABLES["WIN"]
+    bank_one = window["offset"] + window["bank_stride"]
+    steer = (0.0,) * env.beams
+    for index, offset in enumerate((-1, 0, 1)):
+        line_id = 40 + index
+        await push_line(env, depth=256, holdoff=256, line_id=line_id, win_bank=1, steer_deg=steer,
+                        **LINE)
+        start = len(env.enable_cycles)
+        runner = cocotb.start_soon(env.run_periods(random_samples(rng, 590, env.channels),
+                                                   triggers={0: 0}))
+        while len(env.enable_cycles) <= start:
+            await RisingEdge(env.clock)
+        freed = free_period(env, line_id)
+        env.log.info("line %d triggered in period %d, entry freed in period %d", line_id, start,
+                     freed)
+
+        # Place the write around the free, two cycles after its period's enable
+        while len(env.enable_cycles) < freed:
+            await RisingEdge(env.clock)
+        free_cycle = env.enable_cycles[freed - 1] + env.k + 2
+        addr = bank_one + 4 * (index + 1)
+        data = 2000 + index
+        _rdata, error, done = await access_in(env, free_cycle + offset, addr, data)
+        env.results.check(env.enable_cycles[freed] + 2 == free_cycle,
+                          f"enable of period {freed} in cycle {env.enable_cycles[freed]}")
+        kdb_cover.sample_meeting("table write and free", done - free_cycle)
+        if done <= free_cycle:
+            env.model_port.log(env.enable_cycles[freed], -1, "write", addr, data, 0xF, error, None)
+        else:
+            env.model_port.log(done, 1, "write", addr, data, 0xF, error, None)
+        env.results.check(bool(error) == (done <= free_cycle),
+                          f"table write {done - free_cycle:+d} cycles from the free "
+                          f"{'fails' if error else 'completes'}")
+        value, _ok = await env.read(addr)
+        env.results.check((value == data) == (not error), f"table entry reads {value}")
+        await env.read(REGS["STATUS"])
+        await runner
+    await env.drain()
+    await read_status(env)
+    check_against_model(env, "table write meets free", cascade=False)
     env.results.finish()
     env.stop()
