@@ -122,3 +122,106 @@ follow the previous instant by one period (R = 2, k = 8, odd depth), so the
 last instant and a dropped line's turn take a one-step pass that only
 produces the output, and never delays the next line.
 
+Accuracy budget
+---------------
+
+``make test-accuracy`` compares the slice's I/Q with a float64 reference
+that reads at the same 1/16-sample positions, with the same cubic Lagrange
+coefficients and the same window table as the slice. You can break down the
+error of its convex line, the case with the least margin, with
+``make accuracy-budget``. It starts from a float64 chain with exact delays,
+band-limited interpolation, the exact Hann window and a float baseband, and
+moves to the bit-exact model one step at a time in the order of the table.
+Each figure is the error energy of one step relative to the energy of the
+float64 chain's I/Q.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Source
+     - Step
+     - Error (dB)
+   * - Delay grid
+     - Read positions on the 1/16-sample grid
+     - −36.6
+   * - Interpolation filter
+     - 16-phase Q1.14 coefficients
+     - −37.9
+   * - Window and apodization
+     - 128-entry Q1.15 window table
+     - −42.0
+   * - Delay grid
+     - Integer delay tracking
+     - −64.2
+   * - Interpolation filter
+     - Rounding of y
+     - −78.0
+   * - Window and apodization
+     - Integer window index and aperture
+     - −75.2
+   * - Window and apodization
+     - Rounding of the main term
+     - −121.3
+   * - Baseband
+     - Gain rounding
+     - −93.4
+   * - Baseband
+     - NCO table
+     - −91.9
+   * - Baseband
+     - Mixer rounding
+     - −92.5
+   * - Baseband
+     - CIC rounding
+     - −82.5
+   * - Baseband
+     - FIR rounding
+     - −70.9
+
+The first three steps are shared by the slice and the test's reference, so
+the test sees only the other nine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Source
+     - All steps (dB)
+     - Steps the test sees (dB)
+   * - Delay grid
+     - −36.6
+     - −64.2
+   * - Interpolation filter
+     - −37.9
+     - −78.0
+   * - Window and apodization
+     - −42.0
+     - −75.2
+   * - Baseband
+     - −70.5
+     - −70.5
+   * - Total
+     - −33.5
+     - −62.8
+
+Against the exact float64 chain the convex line is only 33.5 dB below
+signal, set by the grid and the four-tap filter. The echoes of a single
+diverging-wave transmit add up almost incoherently across the aperture
+(coherence factor 0.018), so the sum does not average these per-channel
+errors down. Relative to the reference's own energy the error that the test
+sees is −62.7 dB, the model's figure in the log of ``make test-accuracy``.
+
+Most of that error comes from the delay tracking, although only 28 of the
+140,620 active reads differ from the reference's float rounding. Each of
+them lands a full sixteenth of a sample away, on the other side of a
+rounding tie. The window index differs in 16 reads and the activity in none.
+The test's margin is therefore set by a few near-tie reads rather than by
+the word widths.
+
+The steps' energies add up to both totals within 0.2 dB, so the sources are
+practically uncorrelated. The target fails when a sum is more than 1 dB
+from its total, when the float64 chain after the first three steps differs
+from the test's reference, or when the chain's hardware end differs from the
+model in any main sum or I/Q value. The target takes about 40 s and is part
+of ``make test``.

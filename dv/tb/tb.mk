@@ -107,3 +107,13 @@ UNIT_TESTS += test-top-dc
 .PHONY: test-top-dc
 test-top-dc:
 	@$(call env_run,top_dc,test_long_dc,$(ENV_TOP),$(ENV_TOP_RTL))
+
+# Error budget of the convex accuracy line, from the model and the float reference
+BUDGET_BUILD := $(BUILD)/budget
+UNIT_TESTS += accuracy-budget
+
+.PHONY: accuracy-budget
+accuracy-budget:
+	@mkdir -p $(BUDGET_BUILD)
+	@PYTHONPATH=$(ENV_PYTHONPATH) KDB_BUILD=$(CURDIR)/$(BUDGET_BUILD) \
+	  PYTHONPYCACHEPREFIX=$(CURDIR)/$(BUDGET_BUILD)/pycache python3 dv/ref/kdb_error_budget.py
