@@ -146,7 +146,8 @@ float64 chain's I/Q.
      - Read positions on the 1/16-sample grid
      - −36.6
    * - Interpolation filter
-     - 16-phase Q1.14 coefficients
+     - Four-tap 16-phase filter (cubic Lagrange, Q1.14 coefficients) in
+       place of band-limited interpolation
      - −37.9
    * - Window and apodization
      - 128-entry Q1.15 window table

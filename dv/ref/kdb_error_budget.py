@@ -26,7 +26,7 @@ ADD_TOLERANCE_DB = 1.0
 # Steps from the float64 chain to the hardware, in order
 STEPS = (
     ("delay", "1/16-sample grid", dict(position="grid")),
-    ("interp", "16-phase Q1.14 coefficients", dict(filter="table")),
+    ("interp", "Four-tap 16-phase filter, Q1.14 coefficients", dict(filter="table")),
     ("window", "128-entry Q1.15 table", dict(window="table")),
     ("delay", "integer delay tracking", dict(position="hw")),
     ("interp", "interpolator rounding", dict(filter="rounded")),
