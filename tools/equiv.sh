@@ -3,10 +3,16 @@
 
 set -eu
 golden_kind=rtl
-if [ "$1" = "--netlist" ]; then
-  golden_kind=netlist
-  shift
-fi
+boxes=()
+control_rule=on
+while [ $# -gt 0 ]; do
+  case $1 in
+    --netlist) golden_kind=netlist; shift ;;
+    --box) boxes+=("$2"); shift 2 ;;
+    --no-control-rule) control_rule=off; shift ;;
+    *) break ;;
+  esac
+done
 top=$1
 golden=$(realpath "$2")
 netlist=$(realpath "$3")
@@ -28,11 +34,21 @@ mkdir -p "$out/in"
 out=$(realpath "$out")
 cp "$netlist" "$out/in/net.v"
 
+# Drop the modules that stay boxes from the netlist, so both sides compare them at their pins
+box_args=()
+for box in "${boxes[@]+"${boxes[@]}"}"; do
+  box_args+=(--blackbox "$box")
+  awk -v name="$box" '$1 == "module" && ($2 == name || index($2, name "(") == 1) {skip = 1}
+    !skip {print} skip && $1 == "endmodule" {skip = 0}' "$out/in/net.v" > "$out/in/net.tmp"
+  mv "$out/in/net.tmp" "$out/in/net.v"
+  grep -q "^ *module $box\b" "$out/in/net.v" && { echo "equivalence: $box still in the netlist"; echo "0 passed, 1 failed"; exit 1; }
+done
+
 # Write the reference from the RTL, or take the earlier netlist as it is
 if [ "$golden_kind" = rtl ]; then
   echo "equivalence: writing the reference of $top"
   gatesyn ref --top "$top" $(printf -- '--lib %s ' "${libs[@]}") -D KDB_MACROS \
-    -o "$out/in/ref.v" --findings "$out/in/ref.found" -F "$golden" > "$out/ref.log" 2>&1 || {
+    "${box_args[@]+"${box_args[@]}"}" -o "$out/in/ref.v" --findings "$out/in/ref.found" -F "$golden" > "$out/ref.log" 2>&1 || {
     tail -n 20 "$out/ref.log"
     echo "0 passed, 1 failed"
     exit 1
@@ -57,10 +73,9 @@ fi
   echo "verilog_design2_top: '$top'"
   printf "liberty_files: [%s]\n" "$(printf "'%s', " "${libs[@]}" | sed 's/, $//')"
   if [ "$golden_kind" = rtl ]; then
-    # Reads past the end of an array are x in the RTL, and the netlist may
-    # give any value there, as the reference's findings list
+    # The netlist has to agree for every value that an x of the reference holds
     echo "mode: replace"
-    echo "golden_x: dont_care"
+    echo "golden_x: free"
     echo "coarse_cells: true"
     echo "reset: {rst_n: 0}"
     echo "reset_cycles: 4"
@@ -68,8 +83,13 @@ fi
     echo "registers: paired"
   fi
   echo "clock: ['clk']"
+  if [ "$control_rule" = off ]; then
+    # The second stage of the reset synchronizer drives the clears but finds
+    # no partner of its own in the reference, so pulses on them go unchecked
+    echo "control_rule: off"
+  fi
   echo "ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']"
-  echo "budget_wall_s: 2400"
+  echo "budget_wall_s: ${EQUIV_BUDGET_S:-2400}"
   echo "threads: 2"
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
@@ -82,14 +102,16 @@ fi
 
 echo "equivalence: proving the netlist of $top against the $golden_kind"
 status=0
-(cd "$out" && eqcheck --config job.yaml > run.log 2>&1) || status=$?
+(cd "$out" && /usr/bin/time -f "%e %M" -o usage.txt eqcheck --config job.yaml > run.log 2>&1) || status=$?
 tail -n 5 "$out/run.log"
+read -r wall_s peak_kb < <(tail -n 1 "$out/usage.txt") || { wall_s=unknown; peak_kb=0; }
 case $status in
-  0) echo "equivalence: equivalent" ;;
-  1) echo "equivalence: not equivalent (see $out/run.log)" ;;
-  2) echo "equivalence: undecided within the budget (see $out/run.log)" ;;
-  *) echo "equivalence: error (exit $status, see $out/run.log)" ;;
+  0) verdict="equivalent" ;;
+  1) verdict="not equivalent" ;;
+  2) verdict="undecided" ;;
+  *) verdict="error (exit $status)" ;;
 esac
+echo "equivalence: $top $verdict after $wall_s s, peak memory $((peak_kb / 1024)) MB"
 if [ "$status" -eq 0 ]; then
   echo "1 passed, 0 failed"
 else

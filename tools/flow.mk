@@ -33,22 +33,36 @@ ELAB_FLAGS := --rules chip --no-latches -D KDB_MACROS +libext+.sv
 elab_check = gatesyn --run-record $(3)/$(1).run.json lint --top $(1) $(ELAB_FLAGS) \
 	$(addprefix --ours ,$(MACRO_MODELS)) --lists $(3)/$(1). $(2)
 
-# Synthesis at the slow corner: $(call synth_run,TOP,FILELIST,SDC,OUTDIR)
+# Synthesis at the slow corner: $(call synth_run,TOP,FILELIST,SDC,OUTDIR[,KEPT])
+# KEPT names modules that keep the ports of their text; their hierarchical
+# netlist is then written as well, to $(call synth_hier,TOP,OUTDIR)
 SYNTH_THREADS ?= 2
-synth_run = gatesyn --run-record $(4)/run.json tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS)
+synth_run = gatesyn --run-record $(4)/run.json tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) "$(5)"
+synth_hier = $(2)/$(1)_hier.v
 
 # Layout of the synthesized netlist: the stock flow with the router in place of OpenROAD
 PNR_EXE := $(shell command -v laypnr)
 PNR_FLOW_VARS = OPENROAD_EXE=$(PNR_EXE) RUN_RECORD=1
 
-# Equivalence of a netlist with its RTL: $(call equiv_run,TOP,FILELIST,NETLIST,OUTDIR,STAGES)
-equiv_run = tools/equiv.sh $(1) $(2) $(3) $(4) $(5)
-
 # Equivalence of a mutated unit with the product RTL: $(call equiv_mutant,TOP,GOLDEN_LIST,MUTANT_LIST,OUTDIR,BUDGET_S)
 equiv_mutant = tools/mutant_equiv.sh $(1) $(2) $(3) $(4) $(5)
 
 # Equivalence of two netlists, register by register: $(call equiv_netlists,TOP,GOLDEN,NETLIST,OUTDIR)
-equiv_netlists = tools/equiv.sh --netlist $(1) $(2) $(3) $(4)
+equiv_netlists = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --netlist $(1) $(2) $(3) $(4)
+
+# Equivalence of one kept module of a hierarchical netlist with its RTL: $(call equiv_module,MODULE,FILELIST,NETLIST,OUTDIR)
+equiv_module = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh $(1) $(2) $(3) $(4)
+
+# Equivalence of the top with the kept modules as boxes on both sides: $(call equiv_glue,TOP,FILELIST,NETLIST,OUTDIR,MODULES)
+equiv_glue = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --no-control-rule $(addprefix --box ,$(5)) $(1) $(2) $(3) $(4)
+
+# Result line of an equivalence log under a label, and the count of proofs among such lines:
+# $(call equiv_result,LOG,LABEL), $(call equiv_proved,RESULTS)
+equiv_result = echo "$(2): $$(grep -m 1 '^equivalence: .* after .* peak memory' $(1) || echo 'no result')"
+equiv_proved = grep -c -E ': equivalence: [^ ]+ equivalent after' $(1)
+
+# Budget of each equivalence run in seconds
+EQUIV_BUDGET_S ?= 2400
 
 # Summary of a synthesis folder: WNS, TNS, worst endpoint by unit, cells and macros
 SYNTH_SUMMARY := python3 tools/synth_summary.py

@@ -1,6 +1,6 @@
 # Slice synthesis at the slow corner
 
-lassign $argv top file_list sdc out threads
+lassign $argv top file_list sdc out threads kept
 file mkdir $out
 
 # Read a file list, with nested -F lists relative to their own folder
@@ -41,6 +41,11 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 # Keep the module of each cell for the counts by unit, and optimise across borders
 set_keep_hierarchy -all -across
 
+# Keep the named modules with the ports of their text, so each can be proved on its own
+if {$kept ne ""} {
+  set_keep_hierarchy -ports {*}$kept
+}
+
 # Read the design with the RAM wrapper on macros
 # Every other array is built from flops and infers no memory, because those
 # arrays are register files read or written at several places at once (line
@@ -64,4 +69,7 @@ report_estimate > $out/estimate.txt
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt
 write_netlist -flat -paths $out/$top.v
+if {$kept ne ""} {
+  write_netlist $out/${top}_hier.v
+}
 puts "synthesis of $top done"

@@ -9,7 +9,7 @@ MACROS = ("fakeram7_128x64", "fakeram7_2048x39")
 UNITS = (
     ("delay generator", ("u_delay_gen",)),
     ("context setup", ("u_ctx_setup",)),
-    ("line sequencer and registers", ("u_line_seq", "u_regs")),
+    ("line sequencer and registers", ("u_line_seq", "u_regs", "u_control")),
     ("sample buffer", ("u_sample_buf",)),
     ("interpolation", ("u_interp_apod",)),
     ("summation and cascade", ("u_beam_sum",)),
