@@ -95,15 +95,19 @@ synth:
 	@$(SYNTH_SUMMARY) $(BUILD)/synth kdb_slice | tee $(BUILD)/synth/summary.txt
 
 # Place and route the layout slice, check sign-off and prove the routed netlist
-# The proof is a chain: the RTL against the synthesized netlist, then that
-# netlist against the routed one, register by register.
+# The proof is a chain: each unit wrapper against its RTL, the slice with the
+# units as boxes, then the hierarchical netlist against the flat one and the
+# flat one against the routed one, register by register.
 PNR_SYNTH := $(BUILD)/pnr/synth/kdb_slice_layout.v
 PNR_FINAL := $(BUILD)/pnr/flow/results/asap7/kdb_slice_layout/base/6_final.v
+PNR_HIER := $(call synth_hier,kdb_slice_layout,$(BUILD)/pnr/synth)
+PNR_EQUIV := $(BUILD)/pnr/equiv
+LAYOUT_UNITS := $(addprefix kdb_layout_,control ctx_setup delay_gen sample_buf interp_apod beam_sum coherence baseband)
 
 pnr:
 	@rm -rf $(BUILD)/pnr; mkdir -p $(BUILD)/pnr/synth
 	@echo "synthesizing kdb_slice_layout"
-	@start=$$SECONDS; $(call synth_run,kdb_slice_layout,$(LAYOUT_F),$(SDC),$(BUILD)/pnr/synth) > $(BUILD)/pnr/synth.log 2>&1 \
+	@start=$$SECONDS; $(call synth_run,kdb_slice_layout,$(LAYOUT_F),$(SDC),$(BUILD)/pnr/synth,$(LAYOUT_UNITS)) > $(BUILD)/pnr/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/pnr/synth.log; echo "0 passed, 1 failed"; exit 1; }; \
 	echo "synthesis $$((SECONDS - start))" > $(BUILD)/pnr/times.txt
 	@$(SYNTH_SUMMARY) $(BUILD)/pnr/synth kdb_slice_layout | grep -v 'passed, ' || true
@@ -114,15 +118,20 @@ pnr:
 	  SDC_FILE=$(CURDIR)/$(SDC) $(PNR_FLOW_VARS) > $(BUILD)/pnr/flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr/flow.log; echo "0 passed, 1 failed"; exit 1; }; \
 	echo "layout flow $$((SECONDS - start))" >> $(BUILD)/pnr/times.txt
-	@echo "checking the synthesized netlist against the RTL"; start=$$SECONDS; \
-	$(call equiv_run,kdb_slice_layout,$(LAYOUT_F),$(PNR_SYNTH),$(BUILD)/pnr/equiv_rtl,$(BUILD)/pnr/synth/stages) \
-	  > $(BUILD)/pnr/equiv_rtl.log 2>&1; tail -n 3 $(BUILD)/pnr/equiv_rtl.log; \
-	echo "equivalence to synthesis $$((SECONDS - start))" >> $(BUILD)/pnr/times.txt
-	@echo "checking the routed netlist against the synthesized one"; start=$$SECONDS; \
-	$(call equiv_netlists,kdb_slice_layout,$(PNR_SYNTH),$(PNR_FINAL),$(BUILD)/pnr/equiv_routed) \
-	  > $(BUILD)/pnr/equiv_routed.log 2>&1; tail -n 3 $(BUILD)/pnr/equiv_routed.log; \
-	echo "equivalence to layout $$((SECONDS - start))" >> $(BUILD)/pnr/times.txt
+	@echo "equivalence chain, logs in $(PNR_EQUIV)"; mkdir -p $(PNR_EQUIV); rm -f $(PNR_EQUIV)/results.txt; \
+	for unit in $(LAYOUT_UNITS); do \
+	  $(call equiv_module,$$unit,$(LAYOUT_F),$(PNR_HIER),$(PNR_EQUIV)/$$unit) > $(PNR_EQUIV)/$$unit.log 2>&1; \
+	  $(call equiv_result,$(PNR_EQUIV)/$$unit.log,unit $$unit against its RTL) | tee -a $(PNR_EQUIV)/results.txt; \
+	done; \
+	$(call equiv_glue,kdb_slice_layout,$(LAYOUT_F),$(PNR_HIER),$(PNR_EQUIV)/glue,$(LAYOUT_UNITS)) > $(PNR_EQUIV)/glue.log 2>&1; \
+	$(call equiv_result,$(PNR_EQUIV)/glue.log,slice with the units as boxes against its RTL) | tee -a $(PNR_EQUIV)/results.txt; \
+	$(call equiv_netlists,kdb_slice_layout,$(PNR_SYNTH),$(PNR_HIER),$(PNR_EQUIV)/hier) > $(PNR_EQUIV)/hier.log 2>&1; \
+	$(call equiv_result,$(PNR_EQUIV)/hier.log,hierarchical netlist against the flat one) | tee -a $(PNR_EQUIV)/results.txt; \
+	$(call equiv_netlists,kdb_slice_layout,$(PNR_SYNTH),$(PNR_FINAL),$(PNR_EQUIV)/routed) > $(PNR_EQUIV)/routed.log 2>&1; \
+	$(call equiv_result,$(PNR_EQUIV)/routed.log,routed netlist against the flat one) | tee -a $(PNR_EQUIV)/results.txt
 	@echo "sign-off checks"; python3 syn/pnr_check.py $(BUILD)/pnr kdb_slice_layout | tee $(BUILD)/pnr/check.log
+	@steps=$(words $(LAYOUT_UNITS) glue hier routed); passed=$$($(call equiv_proved,$(PNR_EQUIV)/results.txt)); \
+	echo "equivalence: $$passed passed, $$((steps - passed)) failed"; [ "$$passed" -eq "$$steps" ]
 
 # Line and branch coverage of the RTL from every Verilator run, and the cover points
 COVERAGE_GOAL := 90

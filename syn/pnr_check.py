@@ -74,14 +74,14 @@ def main():
         count = value(f"{kind} violations")
         check(f"{kind} endpoints", count == 0, f"{count:.0f} violating at any corner")
 
-    # Check the equivalence chain
-    for name, log in (("RTL to synthesized netlist", "equiv_rtl.log"),
-                      ("synthesized to routed netlist", "equiv_routed.log")):
-        lines = re.findall(r"^(\d+) passed, (\d+) failed$", read(base / log), re.MULTILINE)
-        if not lines:
-            fail(f"no result line in {base / log}")
-        passed, failed = (int(count) for count in lines[-1])
-        check(f"equivalence, {name}", passed > 0 and failed == 0, f"{passed} proved, {failed} not proved")
+    # Check the equivalence chain, one result line a step
+    results = read(base / "equiv" / "results.txt").splitlines()
+    if not results:
+        fail(f"no result line in {base / 'equiv' / 'results.txt'}")
+    for line in results:
+        step, _, result = line.partition(": ")
+        proved = re.match(r"equivalence: \S+ equivalent after", result) is not None
+        check(f"equivalence, {step}", proved, result.removeprefix("equivalence: "))
 
     # Print figures and run times
     print(f"  cells {value('cells'):.0f}, core area {value('core area'):.0f} um2, "
