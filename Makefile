@@ -102,6 +102,8 @@ PNR_SYNTH := $(BUILD)/pnr/synth/kdb_slice_layout.v
 PNR_FINAL := $(BUILD)/pnr/flow/results/asap7/kdb_slice_layout/base/6_final.v
 PNR_HIER := $(call synth_hier,kdb_slice_layout,$(BUILD)/pnr/synth)
 PNR_EQUIV := $(BUILD)/pnr/equiv
+# The unit proofs run four at a time, each on two threads and in up to 2 GB
+EQUIV_JOBS ?= 4
 LAYOUT_UNITS := $(addprefix kdb_layout_,control ctx_setup delay_gen sample_buf interp_apod beam_sum coherence baseband)
 
 pnr:
@@ -119,8 +121,9 @@ pnr:
 	  || { tail -n 30 $(BUILD)/pnr/flow.log; echo "0 passed, 1 failed"; exit 1; }; \
 	echo "layout flow $$((SECONDS - start))" >> $(BUILD)/pnr/times.txt
 	@echo "equivalence chain, logs in $(PNR_EQUIV)"; mkdir -p $(PNR_EQUIV); rm -f $(PNR_EQUIV)/results.txt; \
+	printf '%s\n' $(LAYOUT_UNITS) | xargs -P $(EQUIV_JOBS) -I UNIT sh -c \
+	  '$(call equiv_module,UNIT,$(LAYOUT_F),$(PNR_HIER),$(PNR_EQUIV)/UNIT) > $(PNR_EQUIV)/UNIT.log 2>&1' || true; \
 	for unit in $(LAYOUT_UNITS); do \
-	  $(call equiv_module,$$unit,$(LAYOUT_F),$(PNR_HIER),$(PNR_EQUIV)/$$unit) > $(PNR_EQUIV)/$$unit.log 2>&1; \
 	  $(call equiv_result,$(PNR_EQUIV)/$$unit.log,unit $$unit against its RTL) | tee -a $(PNR_EQUIV)/results.txt; \
 	done; \
 	$(call equiv_glue,kdb_slice_layout,$(LAYOUT_F),$(PNR_HIER),$(PNR_EQUIV)/glue,$(LAYOUT_UNITS)) > $(PNR_EQUIV)/glue.log 2>&1; \
