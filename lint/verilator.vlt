@@ -3,6 +3,7 @@
 // Shared packages define constants for every unit, and each unit reads a subset
 lint_off -rule UNUSEDPARAM -file "*/kdb_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/kdb_lagrange_rom.sv"
+lint_off -rule UNUSEDPARAM -file "*/kdb_tx_pkg.sv"
 
 // Assertions sample the reset on the clock (disable iff, $past), which the
 // linter counts as a synchronous use of an asynchronous reset

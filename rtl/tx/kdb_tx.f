@@ -1,0 +1,10 @@
+// Transmit sequencer, paths relative to this file (read with -F)
+kdb_tx_pkg.sv
+../kdb_rst_sync.sv
+kdb_tx_fault_sync.sv
+kdb_tx_event_ram.sv
+kdb_tx_regs.sv
+kdb_tx_sequencer.sv
+kdb_tx_delay_calc.sv
+kdb_tx_fire.sv
+kdb_tx.sv
