@@ -179,6 +179,30 @@ Event pulses (``kdb_tx_evt_t``)
   come from the delay calculator and the fire unit, and the top level ORs
   the three. The register file counts at most one per counter and cycle.
 
+The element and waveform tables sit in a module of their own,
+``kdb_tx_tables``, inside the register file. It takes the register file's
+decode of the APB address and answers its reads, so the tables keep the
+access timing of every other register.
+
+A table write or a ``PAGE`` write fails while ``CTRL.run`` or
+``status_i.running`` is 1. ``CTRL.run`` covers the cycle between a
+successful write of 1 and the rise of ``running``. A write to ``CTRL.run``
+in the cycle of ``evt_i.run_clear`` wins over the clear, because its
+``run_set`` reaches a sequencer that is idle by then. A failed read returns
+0 on ``prdata``.
+
+``WAVE_LEN`` is kept current without a 64-input sum. For each waveform the
+register file keeps, besides the length, a running sum up to the end of
+each group of eight runs, in which an end code counts 0. In the first cycle
+of the access phase of a run write it works out the waveform as it will be
+after the write: the group that holds the first end code, the live runs of
+that group summed in two fours, and the change of the written run. In the
+cycle of the write it adds these to the running sum ahead of that group and
+updates the running sums, so ``wave_len_o`` and ``WAVE_LEN`` show the new
+length from w + 1. Neither stage has more than two carry-propagate adds in
+a row. ``make test-tx-regs`` checks the length in w and w + 1 of every
+write.
+
 Event memory and fetch
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -264,6 +288,15 @@ request abandons a calculation in progress, whose later writes and
 ``done`` never appear. The arithmetic is that of the specification, bit
 for bit.
 
+The calculator reads element k in cycle r + 1 + k after a request in cycle
+r and writes the elements in index order. One limb multiplier forms
+dx² + dz² in focused mode and a·x + b·z, with the rounding offset of
+rnd(q, 18), in plane-wave mode. In focused mode the sum then passes a
+square root with one root bit per stage (30 stages) and a second limb
+multiplier for s·r. The plane-wave path leaves the pipeline after the first
+multiplier. ``done`` comes 108 cycles after ``req_i`` in focused mode and
+73 cycles after it in plane-wave mode (``make test-tx-delay_calc``).
+
 Fire unit
 ~~~~~~~~~
 
@@ -314,16 +347,28 @@ Shadow set
   A write stores ``enable`` and ``delay`` of one element in the shadow set,
   in flops. The delay calculator writes only between a request and its
   ``done``, and the sequencer never starts in that window, so a write and
-  a start never meet.
+  a start never meet. The enable bits are reset, so a start before the
+  first calculation drives nothing, and the delays are not.
 
 Start
-  ``ctrl_i.start`` pulses in cycle c with ``ctrl_i.waveform``. Every
-  channel loads its shadow entry at the end of c. A channel with
-  ``enable`` set and a waveform whose run 0 is not the end code becomes
-  busy, and shows its first run at the ports in c + 3 + delay. Every other
-  channel stays clamped and idle. ``tx_active`` is high from c + 3 while any
-  channel is busy, aligned with the pulser outputs, and a channel is busy
-  from its load until the clock after its last run.
+  ``ctrl_i.start`` pulses in cycle c with ``ctrl_i.waveform``. The unit
+  copies the event's waveform, all 64 runs, into a register at the end of
+  c, and every channel loads its shadow entry at the end of c + 1, so the
+  waveform select never fans out to the channels in the same cycle. A
+  channel with ``enable`` set and a waveform whose run 0 is not the end
+  code becomes busy, and shows its first run at the ports in
+  c + 3 + delay. Every other channel stays clamped and idle. A new start
+  replaces whatever a channel still plays from the previous event.
+  ``tx_active`` is high from c + 3 to c + 2 + max(delay + L) over the busy
+  channels, aligned with the pulser outputs.
+
+Playback
+  Each channel holds its current run, as a level and the clocks left, and
+  the run after it. Its own 64-to-1 multiplexer reads the run after that
+  from the event's waveform register, at an index held in a flop, straight
+  into the next-run register. A run of one clock therefore follows another
+  without a gap, and each read is one stage. Past run 63 the read gives the
+  end code.
 
 Clamp
   While ``ctrl_i.clamp`` is high, every channel goes idle and the output
@@ -334,16 +379,22 @@ Clamp
 
 Status
   ``status_o.idle`` is high when every channel is idle and ``tx_active`` is
-  low. ``status_o.busy_error`` pulses in c + 1 when a channel's previous
-  event still had clocks to count or play after cycle c, that is at ports
-  cycle c + 3 or later. A channel on the last clock of its waveform in
-  cycle c is not in error.
+  low, so the ports are clamped in that cycle and stay clamped until the
+  next start. ``status_o.busy_error`` pulses in c + 1 when a channel's
+  previous event still had clocks to count or play after cycle c, that is
+  at ports cycle c + 3 or later. A channel on the last clock of its
+  waveform in cycle c is not in error. Both outputs are decoded from flops
+  of the unit and are not registered themselves.
 
 On-time limit
   Each busy channel counts the clocks it drives at a non-clamp level in the
-  event. The clock that would exceed ``on_time_i`` and every later clock of
-  the event are clamped, and ``flag[FLAG_ON_TIME]`` pulses once for that
-  channel and event.
+  event. The limit of an event is ``on_time_i`` in cycle c + 1, so a write
+  to ``ON_TIME`` during an event applies from the next one. The clock that
+  would exceed the limit and every later clock of the event are clamped.
+  ``flag[FLAG_ON_TIME]`` is high in the cycle in which the ports show the
+  first clamped clock of a channel, once per channel and event, and
+  channels that reach their limit in the same cycle give one pulse. A
+  clamp in the cycle before that clock leaves the flag low.
 
 Sequencer
 ~~~~~~~~~
@@ -416,6 +467,41 @@ from the internal start, so the next start is exactly PRI clocks later. It
 raises ``fire_ctrl_o.clamp`` two cycles after a halt that it decides
 itself, and in the cycle after ``halt_i`` is high while it is active or
 stopping, and keeps it high until the next ``run_set``.
+
+The specification leaves some cycles to the design. The sequencer fixes
+them as follows, and the unit test (``make test-tx-sequencer``) checks
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Cycle
+   * - A word on the link in cycle x
+     - Judged against the state of cycle x, acted on in x + 1
+   * - ``ready_o`` after a prepare, start or stop word that the instance
+       takes
+     - Low from x + 1
+   * - A range halt
+     - The cycle of ``fetch_rsp_i.valid``
+   * - Delays ready and checked, or the overrun halt
+     - The cycle after ``calc_rsp_i.done``, and ``ready_o`` one cycle later
+   * - The end of a stop
+     - The first cycle from x + 1 of the stop word in which
+       ``fire_status_i.idle`` is high
+   * - ``line_trigger_o`` after a halt in h
+     - None from h + 2
+   * - ``halt_i`` high in cycle j
+     - Acted on in j + 1 if the instance was active or stopping in j
+
+The master checks for a stop only from the start word of the second frame,
+so a run always plays its first frame. A flip pending at the first prepare
+word takes effect at the end of the first frame. A slave halts on a word
+that its state does not accept also while it is idle after a halt, and
+the new halt overwrites ``HALT_EVENT``. A start word of the master that
+reaches a slave one or two cycles after the slave halted therefore halts it
+again with the ``sync`` flag.
 
 Reset values
 ~~~~~~~~~~~~

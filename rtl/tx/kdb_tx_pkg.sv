@@ -225,6 +225,19 @@ package kdb_tx_pkg;
     logic [DELAY_W-1:0] delay;
   } kdb_tx_delay_wr_t;
 
+  // Host port of the element and waveform tables
+  typedef struct packed {
+    logic                  write;
+    logic                  wave;
+    logic [WAVE_SEL_W-1:0] bank;
+    logic [RUN_IDX_W-1:0]  run;
+    logic [ELEM_W-1:0]     entry;
+    logic [1:0]            word;
+    logic [APB_DW-1:0]     wdata;
+  } kdb_tx_table_req_t;
+
+  typedef struct packed {logic [APB_DW-1:0] rdata;} kdb_tx_table_rsp_t;
+
   // Sequencer to fire unit
   typedef struct packed {
     logic                  start;
