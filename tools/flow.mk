@@ -33,11 +33,16 @@ ELAB_FLAGS := --rules chip --no-latches -D KDB_MACROS +libext+.sv
 elab_check = gatesyn --run-record $(3)/$(1).run.json lint --top $(1) $(ELAB_FLAGS) \
 	$(addprefix --ours ,$(MACRO_MODELS)) --lists $(3)/$(1). $(2)
 
-# Synthesis at the slow corner: $(call synth_run,TOP,FILELIST,SDC,OUTDIR[,KEPT])
+# Synthesis at the slow corner: $(call synth_run,TOP,FILELIST,SDC,OUTDIR[,KEPT[,MACROS]])
 # KEPT names modules that keep the ports of their text; their hierarchical
-# netlist is then written as well, to $(call synth_hier,TOP,OUTDIR)
+# netlist is then written as well, to $(call synth_hier,TOP,OUTDIR).
+# MACROS names the fakeram Liberty files to read, the slice's two by default.
 SYNTH_THREADS ?= 2
-synth_run = gatesyn --run-record $(4)/run.json tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) "$(5)"
+SYNTH_MACROS := fakeram7_128x64 fakeram7_2048x39
+comma := ,
+space := $(subst ,, )
+synth_run = gatesyn --run-record $(4)/run.json tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) "$(5)" \
+	$(subst $(space),$(comma),$(strip $(or $(6),$(SYNTH_MACROS))))
 synth_hier = $(2)/$(1)_hier.v
 
 # Layout of the synthesized netlist: the stock flow with the router in place of OpenROAD

@@ -1,6 +1,6 @@
-# Slice synthesis at the slow corner
+# Synthesis at the slow corner
 
-lassign $argv top file_list sdc out threads kept
+lassign $argv top file_list sdc out threads kept macros
 file mkdir $out
 
 # Read a file list, with nested -F lists relative to their own folder
@@ -30,7 +30,7 @@ foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
                SEQ_RVT_SS_nldm_220123.lib} {
   read_liberty $lib_dir/asap7sc7p5t_$group
 }
-foreach macro {fakeram7_128x64 fakeram7_2048x39} {
+foreach macro [split $macros ,] {
   read_liberty $lib_dir/$macro.lib
 }
 read_lef $::env(FLOW_HOME)/platforms/asap7/lef/asap7_tech_1x_201209.lef

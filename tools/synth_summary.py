@@ -5,8 +5,8 @@ import re
 import sys
 from pathlib import Path
 
-MACROS = ("fakeram7_128x64", "fakeram7_2048x39")
-UNITS = (
+MACROS = ("fakeram7_128x64", "fakeram7_2048x39", "fakeram7_256x256")
+SLICE_UNITS = (
     ("delay generator", ("u_delay_gen",)),
     ("context setup", ("u_ctx_setup",)),
     ("line sequencer and registers", ("u_line_seq", "u_regs", "u_control")),
@@ -16,6 +16,15 @@ UNITS = (
     ("coherence", ("u_coherence",)),
     ("baseband", ("u_baseband",)),
 )
+TX_UNITS = (
+    ("register file and tables", ("u_regs",)),
+    ("event pages", ("g_page",)),
+    ("sequencer", ("u_sequencer",)),
+    ("delay calculator", ("u_delay_calc",)),
+    ("fire", ("u_fire",)),
+)
+UNITS_BY_TOP = {"kdb_tx": TX_UNITS}
+UNITS = SLICE_UNITS
 OTHER = "reset and top level"
 FLOP = re.compile(r"(ASYNC_)?DFF|SDF")
 
@@ -46,8 +55,10 @@ def unit_of(name):
     parts = re.split(r"[./]", name.lstrip("\\"))
     if parts[0] == "u_slice":
         parts = parts[1:]
+    # Match a generate loop by its block name, without the index
+    block = re.sub(r"\[\d+\]$", "", parts[0]) if parts else ""
     for unit, instances in UNITS:
-        if parts and parts[0] in instances:
+        if block in instances:
             return unit
     return OTHER
 
@@ -110,7 +121,9 @@ def worst_by_unit(text):
 
 
 def main():
+    global UNITS
     folder, top = Path(sys.argv[1]), sys.argv[2]
+    UNITS = UNITS_BY_TOP.get(top, SLICE_UNITS)
     results = read(folder, "results.txt").read_text()
     areas = cell_areas(read(folder, "cells.txt").read_text())
     figures = count_units(read(folder, f"{top}.v"), areas)
