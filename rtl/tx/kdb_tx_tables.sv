@@ -143,12 +143,10 @@ module kdb_tx_tables
   assign end_found = |group_ended;
   assign end_index = GROUP_INDEX_W'(end_group);
 
-  // Sum its live runs in quads
+  // Pick its live runs
   logic [GROUP_RUNS-1:0][RUN_LEN_W-1:0] group_length;
   logic [GROUP_RUNS-1:0]                group_end_code;
   logic [    SLOT_W-1:0]                end_slot;
-  logic [    QUAD_W-1:0]                quad_low;
-  logic [    QUAD_W-1:0]                quad_high;
 
   always_comb begin
     for (int j = 0; j < GROUP_RUNS; j++) begin
@@ -162,11 +160,6 @@ module kdb_tx_tables
     end
   end
 
-  assign quad_low = (QUAD_W'(group_length[0]) + QUAD_W'(group_length[1]))
-      + (QUAD_W'(group_length[2]) + QUAD_W'(group_length[3]));
-  assign quad_high = (QUAD_W'(group_length[4]) + QUAD_W'(group_length[5]))
-      + (QUAD_W'(group_length[6]) + QUAD_W'(group_length[7]));
-
   // Take the change and the base
   logic    [RUN_IDX_W-SLOT_W-1:0] write_group;
   delta_t                         delta;
@@ -177,33 +170,42 @@ module kdb_tx_tables
   assign base = end_group == '0 ? '0 : group_base_q[req_i.bank][GROUP_INDEX_W'(end_group-1'b1)];
 
   typedef struct packed {
-    length_t                     base;
-    logic [SLOT_W-1:0]           live_runs;
-    delta_t                      base_delta;
-    logic [QUAD_W-1:0]           quad_low;
-    logic [QUAD_W-1:0]           quad_high;
-    delta_t                      delta;
-    logic [RUN_IDX_W-SLOT_W-1:0] write_group;
+    length_t                              base;
+    logic [SLOT_W-1:0]                    live_runs;
+    delta_t                               base_delta;
+    logic [GROUP_RUNS-1:0][RUN_LEN_W-1:0] group_length;
+    delta_t                               delta;
+    logic [RUN_IDX_W-SLOT_W-1:0]          write_group;
   } stage_t;
 
   stage_t stage_q;
 
   // Register the first stage
   // The stage loads every cycle, and APB holds the request through the access,
-  // so in the cycle of the write it holds the values of that write.
+  // so in the cycle of the write it holds the values of that write. The run
+  // lengths are summed after the stage, because the end group search and its
+  // mux take most of the first cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_q <= '0;
     end else begin
-      stage_q.base        <= base;
-      stage_q.live_runs   <= end_slot;
-      stage_q.base_delta  <= GROUP_W'(write_group) < end_group ? delta : '0;
-      stage_q.quad_low    <= quad_low;
-      stage_q.quad_high   <= quad_high;
-      stage_q.delta       <= delta;
-      stage_q.write_group <= write_group;
+      stage_q.base         <= base;
+      stage_q.live_runs    <= end_slot;
+      stage_q.base_delta   <= GROUP_W'(write_group) < end_group ? delta : '0;
+      stage_q.group_length <= group_length;
+      stage_q.delta        <= delta;
+      stage_q.write_group  <= write_group;
     end
   end
+
+  // Sum the live runs in quads
+  logic [QUAD_W-1:0] quad_low;
+  logic [QUAD_W-1:0] quad_high;
+
+  assign quad_low = (QUAD_W'(stage_q.group_length[0]) + QUAD_W'(stage_q.group_length[1]))
+      + (QUAD_W'(stage_q.group_length[2]) + QUAD_W'(stage_q.group_length[3]));
+  assign quad_high = (QUAD_W'(stage_q.group_length[4]) + QUAD_W'(stage_q.group_length[5]))
+      + (QUAD_W'(stage_q.group_length[6]) + QUAD_W'(stage_q.group_length[7]));
 
   // Apply the write
   length_t next_length;
@@ -211,7 +213,7 @@ module kdb_tx_tables
   // The quads add length fields, which are one short of the clocks of each
   // run, so the number of live runs in the end group is added back.
   assign next_length = (stage_q.base + length_t'(stage_q.base_delta) + length_t'(stage_q.live_runs))
-      + (length_t'(stage_q.quad_low) + length_t'(stage_q.quad_high));
+      + (length_t'(quad_low) + length_t'(quad_high));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
