@@ -497,11 +497,10 @@ them.
 
 The master checks for a stop only from the start word of the second frame,
 so a run always plays its first frame. A flip pending at the first prepare
-word takes effect at the end of the first frame. A slave halts on a word
-that its state does not accept also while it is idle after a halt, and
-the new halt overwrites ``HALT_EVENT``. A start word of the master that
-reaches a slave one or two cycles after the slave halted therefore halts it
-again with the ``sync`` flag.
+word takes effect at the end of the first frame. A slave that has halted
+ignores sync words until the next ``run_set``, so a start word of the master
+that reaches it one or two cycles after its halt neither halts it again nor
+overwrites ``HALT_EVENT``.
 
 Reset values
 ~~~~~~~~~~~~

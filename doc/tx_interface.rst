@@ -241,7 +241,8 @@ Instance states
    * - Idle
      - ``running`` 0
      - ``CTRL.run`` is 0. Sync words, ``ready_in`` and ``halt_in`` are
-       not acted on, except that a sync word halts (see `Errors`_).
+       not acted on, except that a sync word halts a slave that has not
+       halted already (see `Errors`_).
    * - Armed
      - ``running`` 1, ``armed`` 1
      - ``CTRL.run`` is 1 and no event has been prepared yet. A slave
@@ -736,6 +737,10 @@ A word is present for one cycle. Between words, and on a slave always,
        then prepares the named event.
    * - Stop
      - Expected only while active. The slave enters Stopping.
+   * - Any
+     - Ignored by a halted slave, from its halt cycle h until the setting
+       of ``CTRL.run`` reaches it in cycle w + 1. A word in cycle w + 1 or
+       later is judged by the rows above.
 
 Any other word halts the slave with the ``sync`` flag. The master starts
 itself in the same cycle as the slaves, so every instance fires event k at
@@ -843,6 +848,15 @@ started in the run, or the prepared event when none has started, or index 0
 of page 0 when none was prepared. A ``CMD.abort`` while idle does nothing and
 does not fail. A run ended by a stop is not a halt. It sets the ``stopped``
 flag and leaves ``halt_out`` low.
+
+A halted slave ignores every sync word from its halt cycle h until the
+setting of ``CTRL.run`` reaches it in cycle w + 1. Such a word sets no
+flag, adds nothing to ``HALTS`` and leaves ``HALT_EVENT`` as it is. This
+covers the master's start word that is already on the link when the slave
+halts. A slave that halts for ``CMD.abort`` in cycle T_k − 5, for example,
+receives the start word of event k in T_k − 4, because the master sees the
+halt on ``halt_in`` only in that cycle. A slave that is idle after a stop or
+a reset has not halted and still halts on any word.
 
 Every flag is sticky and cleared by writing 1 to its bit in ``FLAGS``.
 ``irq`` is high in the cycle after any flag whose ``IRQ_MASK`` bit is 1 is

@@ -208,6 +208,9 @@ module kdb_tx_sequencer
   end
 
   // Halt causes, the flag bit of each
+  // A halted slave ignores words until CTRL.run is next set, because the master
+  // can still have a word on the link when the slave halts. halted_q in the
+  // cycle after a word is the halted state of the word's own cycle.
   logic [HALT_CAUSES-1:0] cause;
   logic                   halt_in_cut;
 
@@ -218,7 +221,7 @@ module kdb_tx_sequencer
     cause[FLAG_BUSY] = fire_status_i.busy_error && !idle;
     cause[FLAG_HV_FAULT] = fault_i && !idle;
     cause[FLAG_HALT_IN] = halt_in_q && !idle;
-    cause[FLAG_SYNC] = !sync_master && word_present && !word_ok_q;
+    cause[FLAG_SYNC] = !sync_master && word_present && !word_ok_q && !halted_q;
     cause[FLAG_ABORT] = (ctrl_i.abort_request && !idle) || (!sync_master && active && !ctrl_i.run);
   end
 

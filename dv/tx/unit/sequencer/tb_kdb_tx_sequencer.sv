@@ -992,14 +992,15 @@ module tb_kdb_tx_sequencer;
           && halts[SLAVE][0].cause == FLAG_SYNC && halts[SLAVE][0].index == '0,
         "word on an idle slave: no sync halt at the next cycle with event 0");
 
-    // Another word while halted halts again
-    x = cycle;
+    // Words on a halted slave are ignored until RUN is set
     inject(SYNC_START, 0, 10);
+    inject(SYNC_PREPARE, 1, 20);
+    inject(SYNC_STOP, 0, 0);
     wait_cycles(4);
-    check(
-        halts[SLAVE].size() == 2 && halts[SLAVE][1].cycle == x + 1
-          && halts[SLAVE][1].cause == FLAG_SYNC,
-        "word on a halted slave: no second sync halt");
+    check(halts[SLAVE].size() == 1, $sformatf(
+          "words on a halted slave: %0d halts, expected the first only", halts[SLAVE].size()));
+    check(halt_rises[SLAVE].size() == 1 && halt_out[SLAVE] && !status[SLAVE].running,
+          "words on a halted slave: halt_out or running changed");
 
     // Start while armed
     clear_records();
@@ -1088,7 +1089,8 @@ module tb_kdb_tx_sequencer;
     wait_cycles(4);
     check(halts[SLAVE].size() == 0 && !status[SLAVE].running && !halt_out[SLAVE],
           "RUN cleared on an armed slave: not a quiet return to idle");
-    finish_group("slave words: idle, armed, early start, prepare while active, stop, RUN cleared");
+    finish_group(
+        "slave words: idle, ignored while halted, armed, early start, prepare while active, stop, RUN cleared");
   endtask
 
   // A master and a slave wired together
@@ -1156,7 +1158,7 @@ module tb_kdb_tx_sequencer;
     longint t_k;
     longint h;
     string  what;
-    for (int kind = 0; kind < 4; kind++) begin
+    for (int kind = 0; kind < 5; kind++) begin
       start_pair(80, 10, 40, 0, prepare_cycle);
       while (words[MASTER].size() < 4) @(negedge clk);
       t_k = words[MASTER][$].cycle + 4 + 512;
@@ -1175,6 +1177,11 @@ module tb_kdb_tx_sequencer;
           what = "RUN cleared on the active slave";
           wait_until(t_k - 200);
           write_run(SLAVE, 1'b0);
+        end
+        4: begin
+          what = "abort on the slave before the start word";
+          wait_until(t_k - 6);
+          write_abort(SLAVE);
         end
         default: begin
           what = "slave reset alone";
@@ -1202,6 +1209,14 @@ module tb_kdb_tx_sequencer;
               $sformatf("%s: other instance not halted by halt_in at h + 2", what));
           check(halt_rises[first].size() == 1 && halt_rises[first][0] == h + 1, $sformatf(
                 "%s: halt_out not at h + 1", what));
+          if (kind == 4) begin
+            bit late_word = 1'b0;
+            foreach (words[MASTER][n]) begin
+              if (words[MASTER][n].cycle == h + 1 && words[MASTER][n].word.command == SYNC_START)
+                late_word = 1'b1;
+            end
+            check(late_word, $sformatf("%s: no start word on the link at h + 1", what));
+          end
         end
         check_aperture(what);
       end
@@ -1209,7 +1224,7 @@ module tb_kdb_tx_sequencer;
             ));
     end
     finish_group(
-        "pair halts: abort on either, RUN cleared on the slave, slave reset, clamps aligned");
+        "pair halts: abort on either, late start word ignored, RUN cleared on the slave, slave reset, clamps aligned");
   endtask
 
   initial begin
