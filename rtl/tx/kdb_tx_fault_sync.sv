@@ -26,16 +26,17 @@ module kdb_tx_fault_sync #(
   assign fault = level_chain[STAGES-1];
 
   // Assert the clear at once on a fault or reset
-  // The synchronized level also holds the release chain clear, because a
-  // fault pulse shorter than a clock can reach the level chain after the raw
-  // input has dropped, and the clear must outlast the halt that it causes.
-  assign clear_source_n = rst_n & ~hv_fault & ~fault;
+  // The release chain shifts in the inverted synchronized level, so the clear
+  // also outlasts a fault pulse shorter than a clock that the level chain
+  // catches after the raw input has dropped. Only asynchronous inputs reach
+  // the clear itself, which keeps a flop of this clock off its reset pin.
+  assign clear_source_n = rst_n & ~hv_fault;
 
   always_ff @(posedge clk or negedge clear_source_n) begin
     if (!clear_source_n) begin
       release_chain <= '0;
     end else begin
-      release_chain <= {release_chain[STAGES-2:0], 1'b1};
+      release_chain <= {release_chain[STAGES-2:0], ~fault};
     end
   end
 
