@@ -17,11 +17,21 @@ RTL_PACKAGES := $(RTL_DIR)/kdb_pkg.sv $(filter-out %/kdb_pkg.sv,$(shell grep -l 
 RTL_MODULES := $(filter-out $(RTL_PACKAGES),$(wildcard $(RTL_DIR)/kdb_*.sv))
 SDC := syn/kdb_slice.sdc
 
+# Transmit sequencer, a block of its own with its own package and file list
+TX_DIR := $(RTL_DIR)/tx
+TX_F := $(TX_DIR)/kdb_tx.f
+TX_SHIPPED := kdb_tx:$(TX_F)
+TX_PACKAGES := $(TX_DIR)/kdb_tx_pkg.sv
+TX_MODULES := $(filter-out $(TX_PACKAGES),$(wildcard $(TX_DIR)/kdb_tx*.sv))
+TX_SDC := syn/kdb_tx.sdc
+TX_MACROS := fakeram7_256x256
+
 # Lint settings, every waiver is explained in its file
 LINT_WAIVERS := lint/verilator.vlt
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
 SLANG ?= slang
 SLANG_LINT := $(SLANG) -q --error-limit 20
+TX_VERILATOR_LINT := $(VERILATOR_LINT) lint/tx.vlt
 
 # Coverage runs are short, so their models compile without optimization, several times faster
 COVERAGE_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
@@ -35,10 +45,10 @@ LONG_TESTS :=
 include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk dv/tx/unit/*/unit.mk dv/tx/tx.mk)
 TEST_TARGETS := $(UNIT_TESTS) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_TESTS),test-top))
 
-.PHONY: help lint test test-long elab synth pnr coverage mutants mutants-ci mutants-draw ci-tools versions clean
+.PHONY: help lint test test-long elab synth synth-tx pnr coverage mutants mutants-ci mutants-draw ci-tools versions clean
 
 help:
-	@echo "targets: lint test test-long elab synth pnr coverage mutants mutants-ci mutants-draw versions clean"
+	@echo "targets: lint test test-long elab synth synth-tx pnr coverage mutants mutants-ci mutants-draw versions clean"
 
 # Parallel runs, one job per core
 JOBS ?= $(shell nproc)
@@ -64,6 +74,21 @@ lint:
 	  top=$$(basename $$file .sv); \
 	  $(call job,verilator/$$top,$(VERILATOR_LINT) -y $(RTL_DIR) $(RTL_PACKAGES) $$file --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
 	  $(call job,slang/$$top,$(SLANG_LINT) -y $(RTL_DIR) -Y .sv $(RTL_PACKAGES) $$file --top $$top,$(BUILD)/lint/slang_$$top.log); \
+	done; \
+	for file in $(TX_PACKAGES) $(TX_MODULES); do \
+	  name=$$(basename $$file); \
+	  $(call job,listed/$$name,grep -qx $$name $(TX_F),$(BUILD)/lint/list_$$name.log); \
+	done; \
+	for build in $(TX_SHIPPED); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  $(call job,verilator/$$top,$(TX_VERILATOR_LINT) -F $$list --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
+	  $(call job,slang/$$top,$(SLANG_LINT) -F $$list --top $$top,$(BUILD)/lint/slang_$$top.log); \
+	  $(call job,verilator-macros/$$top,$(TX_VERILATOR_LINT) +define+KDB_MACROS $(MACRO_MODELS) -F $$list --top-module $$top,$(BUILD)/lint/verilator_$${top}_macros.log); \
+	done; \
+	for file in $(filter-out %/kdb_tx.sv,$(TX_MODULES)); do \
+	  top=$$(basename $$file .sv); \
+	  $(call job,verilator/$$top,$(TX_VERILATOR_LINT) -y $(TX_DIR) -y $(RTL_DIR) $(TX_PACKAGES) $$file --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
+	  $(call job,slang/$$top,$(SLANG_LINT) -y $(TX_DIR) -y $(RTL_DIR) -Y .sv $(TX_PACKAGES) $$file --top $$top,$(BUILD)/lint/slang_$$top.log); \
 	done; } | $(RUN_CASES)
 
 # Run every unit and top-level test target
@@ -84,6 +109,14 @@ elab:
 	for file in $(filter-out %/kdb_slice.sv %/kdb_slice_layout.sv,$(RTL_MODULES)); do \
 	  top=$$(basename $$file .sv); \
 	  $(call job,$$top,$(call elab_check,$$top,-y $(RTL_DIR) $(RTL_PACKAGES) $$file,$(BUILD)/elab/modules),$(BUILD)/elab/modules/$$top.log); \
+	done; \
+	for build in $(TX_SHIPPED); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  $(call job,$$top,$(call elab_check,$$top,-F $$list,$(BUILD)/elab),$(BUILD)/elab/$$top.log); \
+	done; \
+	for file in $(filter-out %/kdb_tx.sv,$(TX_MODULES)); do \
+	  top=$$(basename $$file .sv); \
+	  $(call job,$$top,$(call elab_check,$$top,-y $(TX_DIR) -y $(RTL_DIR) $(TX_PACKAGES) $$file,$(BUILD)/elab/modules),$(BUILD)/elab/modules/$$top.log); \
 	done; } | $(RUN_CASES)
 
 # Synthesize the product slice at the slow corner
@@ -93,6 +126,14 @@ synth:
 	@$(call synth_run,kdb_slice,$(PRODUCT_F),$(SDC),$(BUILD)/synth) > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/synth/synth.log; echo "0 passed, 1 failed"; exit 1; }
 	@$(SYNTH_SUMMARY) $(BUILD)/synth kdb_slice | tee $(BUILD)/synth/summary.txt
+
+# Synthesize the transmit sequencer at the slow corner
+synth-tx:
+	@rm -rf $(BUILD)/synth_tx; mkdir -p $(BUILD)/synth_tx
+	@echo "synthesizing kdb_tx, log in $(BUILD)/synth_tx/synth.log"
+	@$(call synth_run,kdb_tx,$(TX_F),$(TX_SDC),$(BUILD)/synth_tx,$(TX_MACROS)) > $(BUILD)/synth_tx/synth.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/synth_tx/synth.log; echo "0 passed, 1 failed"; exit 1; }
+	@$(SYNTH_SUMMARY) $(BUILD)/synth_tx kdb_tx | tee $(BUILD)/synth_tx/summary.txt
 
 # Place and route the layout slice, check sign-off and prove the routed netlist
 # The proof is a chain: each unit wrapper against its RTL, the slice with the
