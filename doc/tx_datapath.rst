@@ -70,7 +70,9 @@ start word from its ``sync_out`` flop in cycle c − 1, and a slave registers
 T_k). A halt decided in cycle h raises the ``clamp`` input of the fire unit
 from h + 2, which clamps the ports from h + 3 (``HALT_LATENCY`` = 3). An
 instance that registers ``halt_in`` high in cycle j + 1 raises ``clamp`` in
-that same cycle, which lines it up with the halting instance.
+that same cycle, which lines it up with the halting instance. It does so
+also when it has halted for a cause of its own in j, so two instances that
+halt one cycle apart clamp together.
 
 Contracts between units
 -----------------------
@@ -494,6 +496,8 @@ them.
      - None from h + 2
    * - ``halt_i`` high in cycle j
      - Acted on in j + 1 if the instance was active or stopping in j
+   * - A prepare word on a slave with ``ctrl_i.run`` low in x or x + 1
+     - Refused, a ``sync`` halt in x + 1
 
 The master checks for a stop only from the start word of the second frame,
 so a run always plays its first frame. A flip pending at the first prepare

@@ -271,10 +271,10 @@ For an event that drives nothing, T_k is the same cycle, although no port
 shows it except ``line_trigger``.
 
 The master, once armed, waits for a cycle in which ``ready_in`` is high and
-``halt_in`` is low. It then sends the prepare word for the event at index
-``FRAME_FIRST`` of page ``PAGE`` in cycle P (the word is on ``sync_out`` in
-cycle P) and becomes active. The master and every slave fetch that
-descriptor in cycle P + 2, check it and compute its delays. A slave drops
+``halt_in`` is low. It sends the prepare word for the event at index
+``FRAME_FIRST`` of page ``PAGE`` in the next cycle P (the word is on
+``sync_out`` in cycle P) and is active from P. The master and every slave
+fetch that descriptor in cycle P + 2, check it and compute its delays. A slave drops
 ``ready_out`` by cycle P + 2 and raises it again when its delays are ready.
 The master sends the first start word in cycle T_0 − 4, where T_0 − 5 is
 the first cycle at or after P + 3 in which its own delays are ready,
@@ -361,7 +361,8 @@ You stop a run by clearing ``CTRL.run`` on the master. A clear with w at or
 before T_f − 6 stops the run at the frame that ends at T_f, and a later one
 at the end of the next frame. Clearing ``CTRL.run`` on an active slave
 aborts the run (see `Errors`_). Clearing it on an armed instance returns it
-to Idle without a halt, and clearing it on a stopping instance changes
+to Idle without a halt, unless the clear meets the master's first prepare
+word (see `Requests that meet`_). Clearing it on a stopping instance changes
 nothing else.
 
 Event pages and the page flip
@@ -760,16 +761,21 @@ A halt is decided in some cycle h (see `Errors`_). In every case:
 * ``halt_out`` is high from h + 1 until the next successful write of 1 to
   ``CTRL.run``,
 * ``CTRL.run`` reads 0 and ``STATUS.running`` reads 0 from h + 1,
-* every element is clamped and ``tx_active`` is low from cycle h + 3,
+* every element is clamped and ``tx_active`` is low from cycle h + 3, or
+  from j + 2 when the instance saw ``halt_in`` high in a cycle j of h − 1
+  or h (see below),
 * an event whose start would be issued in cycle h or later is not started.
 
 An active or stopping instance that sees ``halt_in`` high in cycle j halts
-in cycle j + 1 with the ``halt_in`` flag, and clamps from cycle j + 2. When
-``halt_in`` comes from another instance's halt at h = j − 1, every instance
-clamps from the same cycle h + 3, so no instance drives a cycle of an event
-that another one does not, and a partial aperture never fires. ``halt_in``
-is not acted on while armed or idle, and the master does not send its first
-prepare word while ``halt_in`` is high.
+in cycle j + 1 with the ``halt_in`` flag, and clamps from cycle j + 2. An
+instance that halts for a cause of its own in cycle j does not halt again
+in j + 1, but it still clamps from j + 2. When ``halt_in`` comes from
+another instance's halt at h = j − 1, every instance therefore clamps from
+the same cycle h + 3, also one that halts for a cause of its own one cycle
+after the first. No instance drives a cycle of an event that another one
+does not, and a partial aperture never fires. ``halt_in`` is not acted on
+while armed or idle, and the master does not send its first prepare word
+while ``halt_in`` is high.
 
 Because ``halt_out`` is high in reset, a reset of one instance alone halts
 the other active instances. The reset instance clamps at once, and the
@@ -858,6 +864,14 @@ receives the start word of event k in T_k − 4, because the master sees the
 halt on ``halt_in`` only in that cycle. A slave that is idle after a stop or
 a reset has not halted and still halts on any word.
 
+The instances can disagree on whether event k started when the first halt
+of a run falls in cycle T_k − 4 or T_k − 3. The instances that halt in
+T_k − 3 or earlier do not start the event, while the others start it
+internally and count it in ``EVENTS`` (and ``FRAMES_STARTED``) before they
+halt. Every instance clamps from T_k at the latest, so no port shows the
+event, but ``EVENTS``, ``FRAMES_STARTED`` and ``HALT_EVENT`` can then
+differ by one event between instances.
+
 Every flag is sticky and cleared by writing 1 to its bit in ``FLAGS``.
 ``irq`` is high in the cycle after any flag whose ``IRQ_MASK`` bit is 1 is
 set, and low in the cycle after no such flag is set. The counters
@@ -940,6 +954,19 @@ Requests that meet
    * - Two halt causes in one cycle
      - One halt. Every flag of the cycle is set, and ``HALTS`` and
        ``HALT_EVENT`` take the cause with the lowest flag bit.
+   * - ``CTRL.run`` cleared on an armed master and its first prepare word
+     - A clear that reaches the master in cycle P − 1, in which it would see
+       ``ready_in`` high and ``halt_in`` low, takes effect first. The master
+       sends no word and returns to Idle without a halt. A clear that
+       reaches it in P or later finds it active, and the run stops at a
+       frame end as described in `Frames and stopping`_.
+   * - ``CTRL.run`` cleared on an armed slave and the master's first
+       prepare word
+     - A clear that reaches the slave in cycle P − 1, P or P + 1 takes
+       effect first, so the word meets an idle slave. The slave halts in
+       P + 1 with the ``sync`` flag, and the other instances halt through
+       ``halt_in``. A clear that reaches the slave in P + 2 or later finds
+       it active and aborts the run.
    * - ``halt_in`` and a write of 1 to ``CTRL.run`` in one cycle
      - The write succeeds and arms the instance, which does not act on
        ``halt_in`` while armed.

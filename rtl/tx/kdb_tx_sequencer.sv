@@ -86,7 +86,7 @@ module kdb_tx_sequencer
 
   always_comb begin
     unique case (word_in.command)
-      SYNC_PREPARE: word_ok_in = sync_master ? active : armed;
+      SYNC_PREPARE: word_ok_in = sync_master ? active : armed && ctrl_i.run;
       SYNC_START:   word_ok_in = active && delays_ready_q;
       SYNC_STOP:    word_ok_in = active;
       default:      word_ok_in = 1'b0;
@@ -210,7 +210,10 @@ module kdb_tx_sequencer
   // Halt causes, the flag bit of each
   // A halted slave ignores words until CTRL.run is next set, because the master
   // can still have a word on the link when the slave halts. halted_q in the
-  // cycle after a word is the halted state of the word's own cycle.
+  // cycle after a word is the halted state of the word's own cycle. A RUN clear
+  // that meets a prepare word on an armed slave, in the word's cycle or the
+  // next, refuses the word, so the slave halts and the master cannot wait for
+  // it for ever.
   logic [HALT_CAUSES-1:0] cause;
   logic                   halt_in_cut;
 
@@ -221,12 +224,13 @@ module kdb_tx_sequencer
     cause[FLAG_BUSY] = fire_status_i.busy_error && !idle;
     cause[FLAG_HV_FAULT] = fault_i && !idle;
     cause[FLAG_HALT_IN] = halt_in_q && !idle;
-    cause[FLAG_SYNC] = !sync_master && word_present && !word_ok_q && !halted_q;
+    cause[FLAG_SYNC] = !sync_master && word_present && !halted_q
+        && (!word_ok_q || (word_prepare && !ctrl_i.run));
     cause[FLAG_ABORT] = (ctrl_i.abort_request && !idle) || (!sync_master && active && !ctrl_i.run);
   end
 
   assign halt = cause != '0;
-  assign halt_in_cut = cause[FLAG_HALT_IN];
+  assign halt_in_cut = halt_in_q;
 
   // Lowest cause wins
   logic [CAUSE_W-1:0] cause_low;
@@ -480,7 +484,9 @@ module kdb_tx_sequencer
   assign halted_d = halt || (halted_q && !run_accept);
 
   // A halt of its own clamps two cycles later, a halt from halt_in at once,
-  // so both line up with the instance that halted first
+  // so both line up with the instance that halted first. halt_in seen while
+  // active or stopping clamps even when the instance halts for its own cause
+  // in that cycle, because it no longer halts again through halt_in.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halted_q  <= 1'b0;

@@ -5,9 +5,10 @@ module tb_kdb_tx_sequencer;
 
   parameter int SEED = 1;
 
-  localparam int INSTANCES = 2;
+  localparam int INSTANCES = 3;
   localparam int MASTER = 0;
   localparam int SLAVE = 1;
+  localparam int SLAVE2 = 2;
   localparam int WAVES = KDB_TX_CFG.waveforms;
   localparam longint WATCHDOG = 400000;
 
@@ -59,7 +60,7 @@ module tb_kdb_tx_sequencer;
   int                                               failed = 0;
   int                                               group_errors = 0;
 
-  // Ports of the two instances
+  // Ports of the instances
   kdb_tx_ctrl_t                                     ctrl                   [INSTANCES];
   kdb_tx_seq_status_t                               status                 [INSTANCES];
   kdb_tx_evt_t                                      evt                    [INSTANCES];
@@ -80,18 +81,24 @@ module tb_kdb_tx_sequencer;
   index_t                                           line_event             [INSTANCES];
   logic                                             fault                  [INSTANCES];
 
-  // Links, wired as a pair or each alone
+  // Links, wired as a pair, a trio with the second slave, or each alone
   bit                                               pair = 1'b0;
+  bit                                               trio = 1'b0;
   kdb_tx_sync_t                                     inject_word = '0;
   bit                                               force_halt_in          [INSTANCES];
   bit                                               force_ready_low = 1'b0;
 
-  assign sync_in[MASTER]  = '0;
-  assign sync_in[SLAVE]   = pair ? sync_out[MASTER] : inject_word;
-  assign ready_in[MASTER] = pair ? ready_out[SLAVE] : !force_ready_low;
-  assign ready_in[SLAVE]  = 1'b1;
-  assign halt_in[MASTER]  = (pair && halt_out[SLAVE]) || force_halt_in[MASTER];
-  assign halt_in[SLAVE]   = (pair && halt_out[MASTER]) || force_halt_in[SLAVE];
+  assign sync_in[MASTER] = '0;
+  assign sync_in[SLAVE] = pair ? sync_out[MASTER] : inject_word;
+  assign sync_in[SLAVE2] = trio ? sync_out[MASTER] : '0;
+  assign ready_in[MASTER] = pair ? ready_out[SLAVE] && (!trio || ready_out[SLAVE2]) : !force_ready_low;
+  assign ready_in[SLAVE] = 1'b1;
+  assign ready_in[SLAVE2] = 1'b1;
+  assign halt_in[MASTER] = (pair && halt_out[SLAVE]) || (trio && halt_out[SLAVE2])
+      || force_halt_in[MASTER];
+  assign halt_in[SLAVE] = (pair && halt_out[MASTER]) || (trio && halt_out[SLAVE2])
+      || force_halt_in[SLAVE];
+  assign halt_in[SLAVE2] = (trio && (halt_out[MASTER] || halt_out[SLAVE])) || force_halt_in[SLAVE2];
 
   for (genvar inst = 0; inst < INSTANCES; inst++) begin : g_inst
     assign rst_dut_n[inst] = rst_n && !reset_one[inst];
@@ -614,6 +621,7 @@ module tb_kdb_tx_sequencer;
       fire_status[i].busy_error = 1'b0;
     end
     pair            = 1'b0;
+    trio            = 1'b0;
     inject_word     = '0;
     force_ready_low = 1'b0;
     repeat (3) @(negedge clk);
@@ -1227,6 +1235,230 @@ module tb_kdb_tx_sequencer;
         "pair halts: abort on either, late start word ignored, RUN cleared on the slave, slave reset, clamps aligned");
   endtask
 
+  // Every start shown by one instance is shown by the others, and every clamp is in one cycle
+  function automatic void check_aligned(string what, int count);
+    for (int i = 0; i < count; i++) begin
+      check(clamp_rises[i].size() == 1 && clamp_rises[i][0] == clamp_rises[0][0], $sformatf(
+            "%s: instance %0d clamps at %0d, instance 0 at %0d",
+            what,
+            i,
+            clamp_rises[i].size() > 0 ? clamp_rises[i][0] : -1,
+            clamp_rises[0].size() > 0 ? clamp_rises[0][0] : -1
+            ));
+      foreach (starts[i][n]) begin
+        bit everywhere = 1'b1;
+        for (int other = 0; other < count; other++) begin
+          bit found = 1'b0;
+          foreach (starts[other][m]) if (starts[other][m] == starts[i][n]) found = 1'b1;
+          if (!found) everywhere = 1'b0;
+        end
+        if (!everywhere) begin
+          check(clamp_rises[i].size() > 0 && clamp_rises[i][0] <= starts[i][n] + 2, $sformatf(
+                "%s: instance %0d shows the start at %0d alone", what, i, starts[i][n]));
+        end
+      end
+    end
+  endfunction
+
+  // Start of event k in an instance: the master sent the word and the instance had not halted
+  function automatic void check_start_k(string what, int count, longint t_k, longint halt_at[]);
+    for (int i = 0; i < count; i++) begin
+      bit expected = halt_at[MASTER] > t_k - 5 && halt_at[i] > t_k - 3;
+      bit seen = 1'b0;
+      foreach (starts[i][n]) if (starts[i][n] == t_k - 3) seen = 1'b1;
+      check(seen == expected, $sformatf(
+            "%s: instance %0d %s event k at T_k - 3", what, i, seen ? "started" : "did not start"));
+    end
+  endfunction
+
+  // Halt record of one instance: its cycle and cause
+  function automatic void check_halt_at(string what, int inst, longint h, int cause);
+    check(halts[inst].size() == 1 && halts[inst][0].cycle == h && halts[inst][0].cause == cause,
+          $sformatf(
+          "%s: instance %0d halted %0d times, first at %0d cause %0d, expected %0d cause %0d",
+          what,
+          inst,
+          halts[inst].size(),
+          halts[inst].size() > 0 ? halts[inst][0].cycle : -1,
+          halts[inst].size() > 0 ? halts[inst][0].cause : -1,
+          h,
+          cause
+          ));
+  endfunction
+
+  // Aborts on the master and the slave one cycle apart, in both orders, around T_k
+  task automatic test_close_aborts();
+    longint prepare_cycle;
+    longint t_k;
+    longint h;
+    longint halt_at[];
+    string what;
+    halt_at = new[2];
+    for (int order = 0; order < 2; order++) begin
+      int first = order == 0 ? MASTER : SLAVE;
+      int second = order == 0 ? SLAVE : MASTER;
+      for (int offset = -7; offset <= -2; offset++) begin
+        what = $sformatf(
+            "abort halting the %s at T_k %0d, the %s one cycle later",
+            first == MASTER ? "master" : "slave",
+            offset + 1,
+            second == MASTER ? "master" : "slave"
+        );
+        start_pair(80, 10, 40, 0, prepare_cycle);
+        while (words[MASTER].size() < 4) @(negedge clk);
+        t_k = words[MASTER][$].cycle + 4 + 512;
+        wait_until(t_k + offset);
+        write_abort(first);
+        @(negedge clk);
+        write_abort(second);
+        wait_cycles(12);
+        h = t_k + offset + 1;
+        check_halt_at(what, first, h, FLAG_ABORT);
+        check_halt_at(what, second, h + 1, FLAG_ABORT);
+        check(clamp_rises[first].size() == 1 && clamp_rises[first][0] == h + 2, $sformatf(
+              "%s: clamp not from h + 3 at the ports", what));
+        halt_at[first]  = h;
+        halt_at[second] = h + 1;
+        check_start_k(what, 2, t_k, halt_at);
+        check_aligned(what, 2);
+        check(!status[MASTER].running && !status[SLAVE].running, $sformatf("%s: still running", what
+              ));
+      end
+    end
+    finish_group("aborts one cycle apart on master and slave, both orders: clamps aligned");
+  endtask
+
+  // RUN cleared on two active slaves one cycle apart around T_k
+  task automatic test_close_slave_clears();
+    longint w_master;
+    longint t_k;
+    longint h;
+    longint halt_at  [];
+    string  what;
+    halt_at = new[3];
+    for (int order = 0; order < 2; order++) begin
+      int first = order == 0 ? SLAVE : SLAVE2;
+      int second = order == 0 ? SLAVE2 : SLAVE;
+      for (int offset = -7; offset <= -2; offset++) begin
+        what = $sformatf(
+            "RUN clear halting slave %0d at T_k %0d, slave %0d one cycle later",
+            first,
+            offset + 1,
+            second
+        );
+        reset_all();
+        pair = 1'b1;
+        trio = 1'b1;
+        calc_latency[SLAVE] = 80;
+        calc_latency[SLAVE2] = 90;
+        regs_page[MASTER] = 0;
+        regs_frame_first[MASTER] = 40;
+        regs_frames[MASTER] = 0;
+        w_master = cycle;
+        write_run(MASTER, 1'b1);
+        wait_cycles(10);
+        write_run(SLAVE, 1'b1);
+        write_run(SLAVE2, 1'b1);
+        while (words[MASTER].size() < 4) @(negedge clk);
+        t_k = words[MASTER][$].cycle + 4 + 512;
+        wait_until(t_k + offset);
+        write_run(first, 1'b0);
+        @(negedge clk);
+        write_run(second, 1'b0);
+        wait_cycles(12);
+        h = t_k + offset + 1;
+        check_halt_at(what, first, h, FLAG_ABORT);
+        check_halt_at(what, second, h + 1, FLAG_ABORT);
+        check_halt_at(what, MASTER, h + 2, FLAG_HALT_IN);
+        check(clamp_rises[first].size() == 1 && clamp_rises[first][0] == h + 2, $sformatf(
+              "%s: clamp not from h + 3 at the ports", what));
+        halt_at[first]  = h;
+        halt_at[second] = h + 1;
+        halt_at[MASTER] = h + 2;
+        check_start_k(what, 3, t_k, halt_at);
+        check_aligned(what, 3);
+        for (int i = 0; i < 3; i++) begin
+          check(!status[i].running, $sformatf("%s: instance %0d still running", what, i));
+        end
+      end
+    end
+    finish_group("RUN cleared on two slaves one cycle apart, both orders: clamps aligned");
+  endtask
+
+  // RUN cleared on the armed slave around the master's first prepare word at P
+  task automatic test_prepare_meets_clear();
+    longint prepare_cycle;
+    string  what;
+    for (int offset = -1; offset <= 2; offset++) begin
+      longint h;
+      what = $sformatf("RUN clear reaching the slave at P %0d", offset);
+      start_pair(80, 10, 40, 0, prepare_cycle);
+      wait_until(prepare_cycle + offset - 1);
+      write_run(SLAVE, 1'b0);
+      wait_cycles(30);
+      check(
+          words[MASTER].size() == 1 && words[MASTER][0].cycle == prepare_cycle
+            && words[MASTER][0].word.command == SYNC_PREPARE,
+          $sformatf("%s: not the prepare word alone at P", what));
+      h = offset <= 1 ? prepare_cycle + 1 : prepare_cycle + 2;
+      check_halt_at(what, SLAVE, h, offset <= 1 ? FLAG_SYNC : FLAG_ABORT);
+      check_halt_at(what, MASTER, h + 2, FLAG_HALT_IN);
+      check(starts[MASTER].size() == 0 && starts[SLAVE].size() == 0, $sformatf(
+            "%s: an event started", what));
+      check(!status[MASTER].running && !status[SLAVE].running, $sformatf("%s: still running", what
+            ));
+    end
+    finish_group("RUN cleared on an armed slave at the first prepare word: the word halts it");
+  endtask
+
+  // RUN cleared on the armed master when it would send the first prepare word
+  task automatic test_launch_meets_clear();
+    longint w_master;
+    longint prepare_cycle;
+    for (int late = 0; late < 2; late++) begin
+      string what = late ? "RUN clear reaching the master at P" : "RUN clear reaching the master at P - 1";
+      reset_all();
+      pair = 1'b1;
+      calc_latency[SLAVE] = 80;
+      regs_page[MASTER] = 0;
+      regs_frame_first[MASTER] = 10;
+      regs_frames[MASTER] = 0;
+      write_run(SLAVE, 1'b1);
+      wait_cycles(10);
+      w_master = cycle;
+      write_run(MASTER, 1'b1);
+      prepare_cycle = w_master + 3;
+      wait_until(prepare_cycle - 2 + late);
+      write_run(MASTER, 1'b0);
+      if (!late) begin
+        wait_cycles(60);
+        check(words[MASTER].size() == 0, $sformatf("%s: a word was sent", what));
+        check(!status[MASTER].running && !ctrl[MASTER].run, $sformatf("%s: master not idle", what));
+        check(status[SLAVE].armed, $sformatf("%s: slave no longer armed", what));
+      end else begin
+        wait_idle(MASTER);
+        wait_idle(SLAVE);
+        check(
+            words[MASTER].size() >= 3 && words[MASTER][0].cycle == prepare_cycle
+              && words[MASTER][0].word.command == SYNC_PREPARE
+              && words[MASTER][$].word.command == SYNC_STOP,
+            $sformatf("%s: not a prepare word at P and a stop word last", what));
+        check(starts[MASTER].size() >= 1 && starts[MASTER].size() == starts[SLAVE].size(),
+              $sformatf(
+              "%s: %0d starts on the master, %0d on the slave",
+              what,
+              starts[MASTER].size(),
+              starts[SLAVE].size()
+              ));
+        check(stops[MASTER].size() == 1 && stops[SLAVE].size() == 1, $sformatf(
+              "%s: no stop on both", what));
+      end
+      check(halts[MASTER].size() == 0 && halts[SLAVE].size() == 0, $sformatf("%s: a halt", what));
+    end
+    finish_group(
+        "RUN cleared on an armed master at its first prepare word: no word, or a clean stop");
+  endtask
+
   initial begin
     $display("transmit sequencer unit test, seed %0d", SEED);
     process::self().srandom(SEED);
@@ -1260,6 +1492,10 @@ module tb_kdb_tx_sequencer;
     test_slave_words();
     test_pair_run();
     test_pair_halts();
+    test_close_aborts();
+    test_close_slave_clears();
+    test_prepare_meets_clear();
+    test_launch_meets_clear();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("sequencer unit test failed");
     $finish;
