@@ -10,33 +10,54 @@ module kdb_tx_fault_sync #(
     output logic fault
 );
 
+  logic              catch_set;
+  logic              caught;
   logic [STAGES-1:0] level_chain;
   logic [STAGES-1:0] release_chain;
   logic              clear_source_n;
+  logic              pending;
 
-  // Synchronize the fault level
+  // Catch every pulse, however short
+  // The set is gated with reset so that the two asynchronous controls never
+  // overlap, which keeps simulation and the cell alike. The flop clears only
+  // at an edge where the synchronized level is already high, so the first
+  // level flop has sampled it as 1 by then.
+  assign catch_set = hv_fault & rst_n;
+
+  always_ff @(posedge clk or negedge rst_n or posedge catch_set) begin
+    if (!rst_n) begin
+      caught <= 1'b0;
+    end else if (catch_set) begin
+      caught <= 1'b1;
+    end else if (fault) begin
+      caught <= 1'b0;
+    end
+  end
+
+  // Synchronize the caught level
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_chain <= '0;
     end else begin
-      level_chain <= {level_chain[STAGES-2:0], hv_fault};
+      level_chain <= {level_chain[STAGES-2:0], caught};
     end
   end
 
   assign fault = level_chain[STAGES-1];
 
   // Assert the clear at once on a fault or reset
-  // The release chain shifts in the inverted synchronized level, so the clear
-  // also outlasts a fault pulse shorter than a clock that the level chain
-  // catches after the raw input has dropped. Only asynchronous inputs reach
+  // The release chain holds while any flop from the catch flop onward is
+  // high. caught changes asynchronously only while hv_fault also clears the
+  // chain, so it is a synchronous input here. Only asynchronous inputs reach
   // the clear itself, which keeps a flop of this clock off its reset pin.
   assign clear_source_n = rst_n & ~hv_fault;
+  assign pending = caught | (|level_chain);
 
   always_ff @(posedge clk or negedge clear_source_n) begin
     if (!clear_source_n) begin
       release_chain <= '0;
     end else begin
-      release_chain <= {release_chain[STAGES-2:0], ~fault};
+      release_chain <= {release_chain[STAGES-2:0], ~pending};
     end
   end
 
@@ -54,6 +75,22 @@ module kdb_tx_fault_sync #(
   a_release_after_level :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(clear_n) |-> $past(!fault))
   else $error("clear released without the fault level low");
+
+  a_caught_reaches_level :
+  assert property (@(posedge clk) disable iff (!rst_n) caught |=> level_chain[0])
+  else $error("caught fault not taken by the level synchronizer");
+
+  a_caught_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) caught && !fault |=> caught)
+  else $error("caught fault dropped before the synchronized level rose");
+
+  a_level_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(fault) |=> fault [* STAGES])
+  else $error("synchronized fault level shorter than STAGES + 1 cycles");
+
+  a_clear_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pending |-> !clear_n)
+  else $error("clear released while a fault is still in the synchronizer");
 `endif
 
 endmodule

@@ -27,7 +27,9 @@ module tb_kdb_tx_smoke;
   localparam logic [11:0] ADDR_ELEM = 12'h400;
   localparam logic [11:0] ADDR_WAVE = 12'h800;
 
+  localparam int FLAG_HV_FAULT = 3;
   localparam int FLAG_STOPPED = 9;
+  localparam int FLAG_COUNT = 10;
   localparam int SYNC_START = 2;
 
   // Event under test, focused, page 0 index 7, played twice in one frame
@@ -70,6 +72,7 @@ module tb_kdb_tx_smoke;
   logic                ready_out;
   logic                halt_out;
   logic                irq;
+  logic                hv_fault = 1'b0;
 
   // Block used alone: master, links tied off
   kdb_tx u_dut (
@@ -98,7 +101,7 @@ module tb_kdb_tx_smoke;
       .ready_in     (1'b1),
       .halt_out     (halt_out),
       .halt_in      (1'b0),
-      .hv_fault     (1'b0),
+      .hv_fault     (hv_fault),
       .irq          (irq)
   );
 
@@ -429,6 +432,41 @@ module tb_kdb_tx_smoke;
     check(value[0] == 1'b0, "CTRL.run still set after the stop");
     check(!halt_out && !irq && !tx_active, "halt_out, irq or tx_active high after the stop");
     finish_group("run stops after one frame with counters and flags as expected");
+
+    // Cut the next run with a 500 ps hv_fault pulse between two edges
+    $display("hv_fault pulse of 500 ps during an event");
+    apb_write(ADDR_FLAGS, 32'((1 << FLAG_COUNT) - 1));
+    apb_write(ADDR_CTRL, 32'd1);
+    wait (tx_active);
+    @(posedge clk);
+    #0.5 hv_fault = 1'b1;
+    #0.01;
+    check(tx_p == '0 && tx_n == '0 && !tx_active, "outputs not cleared at once by hv_fault");
+    #0.49 hv_fault = 1'b0;
+    for (int edge_number = 1; edge_number <= 3; edge_number++) begin
+      @(posedge clk);
+      #0.2;
+      check(halt_out == (edge_number == 3), $sformatf(
+            "halt_out %0b after rising edge %0d of the pulse, expected high from edge 3",
+            halt_out, edge_number));
+    end
+    begin
+      int driven_cycles;
+      driven_cycles = 0;
+      repeat (2 * PRI) begin
+        @(negedge clk);
+        if (tx_p != '0 || tx_n != '0 || tx_active) driven_cycles++;
+      end
+      check(driven_cycles == 0, $sformatf("%0d cycles driven after the pulse", driven_cycles));
+    end
+    apb_read(ADDR_FLAGS, value);
+    check(value == 32'(1 << FLAG_HV_FAULT), $sformatf("FLAGS 0x%03h, expected hv_fault only", value));
+    apb_read(ADDR_HALTS + 12'(4 * FLAG_HV_FAULT), value);
+    check(value == 32'd1, $sformatf("HALTS[hv_fault] %0d, expected 1", value));
+    apb_read(ADDR_CTRL, value);
+    check(value[0] == 1'b0, "CTRL.run still set after the hv_fault halt");
+    check(halt_out, "halt_out low after the hv_fault halt");
+    finish_group("short hv_fault pulse halts the instance with the clamp held");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("smoke test failed");
