@@ -606,10 +606,23 @@ module kdb_tx_sequencer
     end
   end
 
+  // Compare the spacing with the PRI
+  // A slave starts on the master's word and sees another spacing only when its
+  // own copy of the event differs. Its assertion then expects the busy halt of
+  // the next cycle, so it also fires for a differing copy that ends in time.
+  logic spacing_exact;
+
+  assign spacing_exact = since_start_q == (PRI_W + 1)'(last_pri_q);
+
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_start && started_valid_q |-> since_start_q == (PRI_W + 1)'(last_pri_q))
+      take_start && started_valid_q && sync_master |-> spacing_exact)
   else $error("event starts not exactly PRI apart");
+
+  a_start_spacing_slave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_start && started_valid_q && !sync_master && !spacing_exact |=> halt)
+  else $error("slave start not PRI after the last one and no halt follows");
 
   a_start_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
