@@ -34,7 +34,8 @@ Units
        the fault clear, ``tx_active``, backstop
    * - ``kdb_tx_fault_sync``
      - Fault clamp wrapper: asynchronous clear from ``hv_fault`` or reset,
-       synchronous release, synchronized fault level
+       synchronous release, a catch flop that ``hv_fault`` sets so that
+       every pulse reaches the synchronized fault level
    * - ``kdb_tx_event_ram``
      - RAM wrapper of one event page, the 256x256 macro when built with
        ``KDB_MACROS``, flops otherwise

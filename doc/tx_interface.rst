@@ -357,6 +357,14 @@ by T_f because of the overrun check, and then goes Idle in the first cycle
 in which every element is clamped and idle. It then sets the ``stopped``
 flag and clears ``CTRL.run``, which unlocks its tables.
 
+The start word of the last event of a frame names the first event of the
+next frame, so every instance fetches, checks and computes that event
+before the stop word arrives, although it never starts. Its checks still
+apply. A descriptor out of range or an overrun halts the instance as in
+`Errors`_, with that event in ``HALT_EVENT``, and the run then ends in the
+halt instead of the stop. ``SATURATED`` counts its saturated elements and the
+``saturate`` flag is set for them, but ``EVENTS`` does not count it.
+
 You stop a run by clearing ``CTRL.run`` on the master. A clear with w at or
 before T_f − 6 stops the run at the frame that ends at T_f, and a later one
 at the end of the next frame. Clearing ``CTRL.run`` on an active slave
@@ -591,6 +599,17 @@ the delay is 65,535. Either case sets the ``saturate`` flag and adds one to
 ``SATURATED`` per element, and the event still fires. No intermediate value
 can overflow its width.
 
+The flag and the count change while the delays are computed, one element at
+a time, in an order and at cycles that this specification leaves free. All
+of them are complete, and can be read in ``FLAGS`` and ``SATURATED``, by the
+first cycle in which the event's delays are ready. That cycle comes before
+the start word of the event and, on a slave, before ``ready_out`` rises for
+it. An event that halts for ``overrun`` has its saturated elements counted,
+while an event that halts for ``range`` is not computed and counts none. A
+halt does not cut short a computation in progress, so its saturated elements
+can still be flagged and counted after the halt cycle, at the latest 256
+cycles after the fetch.
+
 The largest delay of an event is the largest delay, after saturation, over
 these elements of the instance, and 0 when there are none.
 
@@ -679,7 +698,9 @@ On-time limit
 positive or negative) in one event. When an element would drive for the
 (``ON_TIME`` + 1)-th clock of an event, it is clamped instead for the rest of
 that event, and the ``on_time`` flag is set. The event itself goes on, and
-``tx_active`` is unchanged.
+``tx_active`` is unchanged. When c is the cycle of the first clamped clock at
+the element's ports, ``FLAGS.on_time`` reads 1 from cycle c + 1, so ``irq``
+rises in cycle c + 2 when ``IRQ_MASK.on_time`` is 1.
 
 Several instances
 -----------------
@@ -884,20 +905,38 @@ High-voltage fault
 
 ``hv_fault`` asserts the asynchronous clear of the 128 pulser flops and the
 ``tx_active`` flop directly, so every element is clamped and ``tx_active``
-falls at once, without a clock edge and with the clock stopped. The input is
-also synchronized through two flops. The synchronized level (``STATUS.fault``)
-is high from the second rising edge after ``hv_fault`` rises and is held
-for a pulse shorter than a clock if the synchronizer catches it.
+falls at once, without a clock edge and with the clock stopped. The input
+also sets a catch flop asynchronously, and a two-flop synchronizer takes the
+synchronized level (``STATUS.fault``) from that flop. A pulse of any width is
+therefore caught, including one that ends before the next rising edge of
+``clk``. The catch flop is cleared synchronously at a rising edge at which
+``hv_fault`` is low and the synchronized level is already high.
 
+In the rules below, e_n is the n-th rising edge of ``clk`` after ``hv_fault``
+rises, and f is the first rising edge at which ``hv_fault`` is low again
+(f = e_1 for a pulse that ends before e_1).
+
+* When the level is low as ``hv_fault`` rises, the level rises at e_2 and
+  falls at the later of f + 2 and e_5, where f + 2 is the second rising edge
+  after f. It is therefore high for at least 3 cycles, and for exactly 3
+  cycles when ``hv_fault`` is low at e_3.
+* A pulse that rises while the level is already high keeps it high from e_2,
+  and the level then falls no earlier than f + 2.
 * While the synchronized level is high, the ``hv_fault`` flag is set in
   every cycle, so a write of 1 to clear it has no lasting effect.
 * An armed, active or stopping instance halts in the first cycle of the
-  synchronized level, so ``halt_out`` rises at the third rising edge after
-  ``hv_fault`` rises.
+  synchronized level, so ``halt_out`` rises at e_3.
 * A write of 1 to ``CTRL.run`` fails while the level is high.
-* The clear is released synchronously at the second rising edge after the
-  synchronized level has dropped. By then the instance has halted, so the
-  pulser flops load the clamp code.
+* The clear is asserted from the moment ``hv_fault`` rises. It is released
+  synchronously at the second rising edge after the synchronized level
+  falls, provided that no further pulse has risen by then, which is the
+  later of f + 4 and e_7 when the level was low as ``hv_fault`` rose. By
+  then the instance has halted, so the pulser flops load the clamp code.
+
+A pulse that ends while ``rst_n`` is low leaves no trace, and ``hv_fault``
+that is high when ``rst_n`` rises counts as a pulse that rises at that
+moment. In silicon, a pulse that rises within the setup time of e_1 can reach
+the level one edge later than these rules give.
 
 Other instances that do not see ``hv_fault`` themselves halt through
 ``halt_in`` and clamp 2 cycles after the faulted instance's ``halt_out``
