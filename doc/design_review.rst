@@ -119,3 +119,91 @@ on the current RTL.
      - Integrators of input width + 14, + 28 and + 40 bits.
      - Baseband unit test of that case at depth 16,384 with no-wrap
        assertions (``make test-baseband``)
+
+Transmit sequencer
+------------------
+
+The plan of the transmit sequencer was reviewed in the same way before its
+RTL was written, with a hunt for faults in ordinary operation, at limits,
+errors and mode changes, and against the budgets. Four of its five cases lie
+in the links between instances, which are also model-checked
+(``make model``, see :doc:`tx_model_check`). Every case below was fixed in the
+plan. The tests named in the last column run in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 11
+     - Start, stop and abort do not pass between instances. With RUN set
+       on the master 400 cycles before the slaves, the master fires event 0
+       with 64 of 256 elements and the slaves join one event late for the
+       whole run, unflagged. Clearing RUN in either order fires a frame on
+       the master alone or leaves a slave waiting for ever.
+     - critical
+     - Only the master walks the event list. Its sync word names the event
+       to prepare, starts it and stops the run. Slaves arm on RUN and raise
+       ``ready_out``, and the master's first prepare and start wait for
+       every slave. ABORT, or RUN cleared on an active slave, is a halt
+       that raises ``halt_out``.
+     - Four instances with RUN set at different times, a stop at a frame
+       end, an abort on one slave and aborts around a start
+       (``make test-tx-chain``), and the message model of the sync link
+       (``make model``, outside CI)
+   * - 12
+     - The overrun check comes too late and misses elements that are still
+       counting. With 256 elements at 0.3 mm, a plane wave at 10° and
+       1,540 m/s, the delay spread of 3,464 clocks exceeds a PRI of 2,000,
+       so 42% of the aperture is still counting at the next start and
+       never fires, unflagged.
+     - major
+     - Before an event fires, its largest delay plus the waveform length
+       must fit its PRI, else the instance halts hundreds of cycles before
+       the start and ``halt_out`` stops the others. A channel that would
+       still count or play at the next start halts as a backstop.
+     - The overrun geometry on four instances, which halts before the event
+       and fires no element, and the backstop with a slave holding another
+       PRI and waveform (``make test-tx-errors``)
+   * - 13
+     - Descriptor commits while running cannot land at the same event in
+       every instance. A one-event frame repeats at PRI 512 while the host
+       commits a new focus to each instance in turn, so one event fires
+       with two focuses across the probe.
+     - major
+     - Two event pages, one macro each. The page in use is read-only while
+       running. The host writes the other page and asks the master for a
+       flip, which it applies at a frame start and names in its sync word,
+       so every instance changes page at the same event.
+     - Four instances with the other page rewritten while running and
+       flipped, and a commit to the page in use answering ``pslverr``
+       (``make test-tx-chain``)
+   * - 14
+     - ``halt_out`` is low during reset. A slave reset alone in mid-traffic
+       stops its elements while the others keep firing, and after release
+       it ignores the sync, so a quarter of the aperture is missing from
+       every later event, unflagged.
+     - major
+     - ``halt_out`` is set by reset and drops in the first clock after the
+       release, so an instance in reset halts the others, and the master
+       does not start while ``halt_in`` is high.
+     - Four instances with one slave reset alone and then the master reset
+       alone in mid-traffic, with an access in the first cycle after each
+       reset (``make test-tx-chain``)
+   * - 15
+     - The fault clamp needs the clock. A fault edge just before a clock
+       edge can resolve late in the synchronizer and clamp at the fourth
+       edge, with the clock stopped a positive level is never clamped, and
+       clearing the flag with the fault still high fires again.
+     - major
+     - ``hv_fault`` asserts the asynchronous clear of the pulser flops and
+       ``tx_active`` directly, released synchronously after the
+       synchronized level drops. The synchronized copy halts the instance,
+       the flag stays set while the level is high, and RUN is refused then.
+     - ``hv_fault`` raised between clock edges and with the clock held,
+       a restart refused while it is high (``make test-tx-safety``), and the
+       clamp wrapper's own test (``make test-tx-fault``)
