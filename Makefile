@@ -45,10 +45,12 @@ LONG_TESTS :=
 include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk dv/tx/unit/*/unit.mk dv/tx/tx.mk)
 TEST_TARGETS := $(UNIT_TESTS) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_TESTS),test-top))
 
-.PHONY: help lint test test-long elab synth synth-tx pnr coverage mutants mutants-ci mutants-draw ci-tools versions clean
+.PHONY: help lint test test-long elab synth synth-tx pnr coverage mutants mutants-ci mutants-draw \
+  mutants-tx mutants-tx-ci mutants-tx-draw ci-tools versions clean
 
 help:
-	@echo "targets: lint test test-long elab synth synth-tx pnr coverage mutants mutants-ci mutants-draw versions clean"
+	@echo "targets: lint test test-long elab synth synth-tx pnr coverage mutants mutants-ci mutants-draw" \
+	  "mutants-tx mutants-tx-ci mutants-tx-draw versions clean"
 
 # Parallel runs, one job per core
 JOBS ?= $(shell nproc)
@@ -206,6 +208,18 @@ mutants:
 # The baseline of each unit comes from the logs of the last make test
 mutants-ci:
 	@python3 dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --baseline-logs $(BUILD)/logs
+
+# The transmit sequencer's own table, run on copies in the build folder
+TX_MUTANT_RUN := python3 dv/mutants/run.py --block tx --build $(BUILD)/tx_mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+
+mutants-tx-draw:
+	@python3 dv/mutants/draw.py --block tx
+
+mutants-tx:
+	@$(TX_MUTANT_RUN) --all
+
+mutants-tx-ci:
+	@$(TX_MUTANT_RUN) --baseline-logs $(BUILD)/logs
 
 ci-tools:
 	@echo $(TEAM_TOOLS) $(VERILATOR) $(SLANG)

@@ -33,6 +33,78 @@ gone. At most two survivors are waived, with their reasons in
 """
 
 
+TX_HEADER = """Transmit sequencer mutants
+==========================
+
+Every row below is a deliberate test bug: a one-line fault in the RTL of the
+transmit sequencer that a test must catch. The rules are those of the slice's
+mutant table. ``dv/mutants/draw.py --block tx`` draws the lines of
+``rtl/tx/`` with ``shuf`` from a fixed seed of the block's own, 15 in control
+logic and 15 in the datapath, and picks each fault from the fixed list in
+``dv/mutants/operators.txt``. The package and the event page wrapper are not
+drawn from, because the package holds only types and constants and the
+wrapper's storage is a macro in the product build. Mutants are applied only
+to a copy of the tree under the build folder, never to the product RTL.
+
+The test of a row is the unit test of its file, and ``test-tx-smoke`` for the
+top level. Run ``make mutants-tx`` for every row or ``make mutants-tx-ci``
+for the rows whose test target is listed in ``dv/tx/mutants/ci_targets.txt``.
+Both print one line per mutant with its id first, and end with
+``N passed, N failed``. A result of ``killed`` means that the named test
+target failed on the mutant, and ``survived`` means that it passed. A build
+error or a wall-clock time-out is never counted as a kill, and is reported as
+``error`` with its reason. Later draws only add rows, and a row leaves the
+table only if it does not build or its line is gone. At most two survivors
+are waived, with their reasons in ``dv/tx/mutants/waivers.txt``.
+
+"""
+
+# Per block: its table, lists, build folder, seed and the RTL it draws from
+# The transmit block adds control words of its own, because the slice's list
+# misses the sequencer's halt, word and state names.
+BLOCKS = {
+    "slice": {
+        "table": TABLE,
+        "header": HEADER,
+        "ci_targets": ROOT / "dv/mutants/ci_targets.txt",
+        "waivers": ROOT / "dv/mutants/waivers.txt",
+        "build": ROOT / "build/mutants",
+        "seed": "kdb-mutants",
+        "rtl": "rtl/kdb_*.sv",
+        "excluded": {"kdb_pkg.sv", "kdb_slice.sv", "kdb_slice_layout.sv", "kdb_ram_sp.sv", "kdb_rst_sync.sv"},
+        "units": "dv/unit/*/unit.mk",
+        "default_test": "test-top",
+        "packages": ["rtl/kdb_pkg.sv"],
+        "search": ["rtl"],
+    },
+    "tx": {
+        "table": ROOT / "dv/tx/mutants/table.rst",
+        "header": TX_HEADER,
+        "ci_targets": ROOT / "dv/tx/mutants/ci_targets.txt",
+        "waivers": ROOT / "dv/tx/mutants/waivers.txt",
+        "build": ROOT / "build/tx_mutants",
+        "seed": "kdb-tx-mutants",
+        "rtl": "rtl/tx/kdb_tx*.sv",
+        "excluded": {"kdb_tx_pkg.sv", "kdb_tx_event_ram.sv"},
+        "units": "dv/tx/unit/*/unit.mk",
+        "default_test": "test-tx-smoke",
+        # The slice's list with whole-word tags, because "stage" is a datapath word here
+        "generic_words": re.compile(
+            r"state|count|cnt|valid|ready|flag|busy|done|start|first|last|full|empty|ptr|pointer|"
+            r"pending|mark|\btag\b|enable|_en\b|\bgo|slot|drop|abort|commit|push|pop|owed|sticky|irq|"
+            r"running|read_only|hit|sel\b|_sel|select"
+        ),
+        "control_words": re.compile(
+            r"halt|take_|word_|STATE_|cause|decide|launch|clamp|trigger|accept|stop|active|\bidle|armed|"
+            r"\blive|finish|continuing|strobe|fault|overrun|range_bad|issuing|\bevt\b|ctrl_i\.run|plane_q|"
+            r"timer_|fetched\.|host_use|write_ctrl|write_cmd"
+        ),
+        "packages": ["rtl/tx/kdb_tx_pkg.sv"],
+        "search": ["rtl/tx", "rtl"],
+    },
+}
+
+
 def read_operators():
     operators = []
     for line in OPERATORS.read_text().splitlines():
@@ -70,12 +142,13 @@ def unliteral(text):
     return text[2:-2] if text.startswith("``") and text.endswith("``") else text
 
 
-def read_table():
-    if not TABLE.exists():
+def read_table(path=None):
+    path = path or TABLE
+    if not path.exists():
         return []
     rows = []
     cells = None
-    for line in TABLE.read_text().splitlines():
+    for line in path.read_text().splitlines():
         if line.startswith("   * - "):
             if cells is not None:
                 rows.append(cells)
@@ -97,11 +170,11 @@ def read_table():
     return table
 
 
-def write_table(table):
+def write_table(table, path=None, header=HEADER):
     # Keep the text above the table as it stands
-    header = HEADER
-    if TABLE.exists() and ".. list-table::" in TABLE.read_text():
-        header = TABLE.read_text().split(".. list-table::")[0]
+    path = path or TABLE
+    if path.exists() and ".. list-table::" in path.read_text():
+        header = path.read_text().split(".. list-table::")[0]
     out = [header + ".. list-table::", "   :header-rows: 1", ""]
     for index, column in enumerate(COLUMNS):
         out.append(("   * - " if index == 0 else "     - ") + column)
@@ -111,4 +184,4 @@ def write_table(table):
             if column in ("File", "Old text", "New text", "Test"):
                 value = literal(value)
             out.append(("   * - " if index == 0 else "     - ") + str(value))
-    TABLE.write_text("\n".join(out) + "\n")
+    path.write_text("\n".join(out) + "\n")

@@ -11,11 +11,13 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from mutants import ROOT, read_table, write_table
+from mutants import BLOCKS, ROOT, read_table, write_table
 
-BUILD = ROOT / "build/mutants"
-CI_TARGETS = ROOT / "dv/mutants/ci_targets.txt"
-WAIVERS = ROOT / "dv/mutants/waivers.txt"
+BUILD = BLOCKS["slice"]["build"]
+CI_TARGETS = BLOCKS["slice"]["ci_targets"]
+WAIVERS = BLOCKS["slice"]["waivers"]
+PACKAGES = BLOCKS["slice"]["packages"]
+SEARCH = BLOCKS["slice"]["search"]
 RESULT = re.compile(r"(\d+) passed, (\d+) failed$", re.MULTILINE)
 EQUIV_RESULT = re.compile(r"^equivalence: (.*)$", re.MULTILINE)
 EQUIV_PREFIX = "equiv-"
@@ -73,14 +75,15 @@ def run_target(tree, target, timeout):
 
 def builds(tree, path):
     # Elaborate the mutated module alone, so that a build error is never taken for a kill
-    rtl = tree / "rtl"
-    packages = [str(rtl / "kdb_pkg.sv")] + [
-        str(file) for file in sorted(rtl.glob("kdb_*.sv"))
-        if file.name != "kdb_pkg.sv" and re.search(r"^package ", file.read_text(), re.MULTILINE)
+    packages = [tree / name for name in PACKAGES]
+    packages += [
+        file for folder in SEARCH for file in sorted((tree / folder).glob("kdb_*.sv"))
+        if file not in packages and re.search(r"^package ", file.read_text(), re.MULTILINE)
     ]
+    search = [word for folder in SEARCH for word in ("-y", str(tree / folder))]
     top = Path(path).stem
     result = subprocess.run(
-        ["slang", "-q", "-y", str(rtl), "-Y", ".sv", *packages, str(tree / path), "--top", top],
+        ["slang", "-q", *search, "-Y", ".sv", *map(str, packages), str(tree / path), "--top", top],
         capture_output=True, text=True,
     )
     return result.returncode == 0
@@ -163,10 +166,18 @@ def main():
     parser.add_argument("--jobs", type=int, default=core_count(), help="mutants run at once (cores by default)")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds for one run")
     parser.add_argument("--baseline-logs", help="folder of this run's test logs, read in place of baseline runs")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="slice", help="block whose table is run")
+    parser.add_argument("--build", help="folder of the copies, in place of the block's own")
     parser.add_argument("ids", nargs="*", help="only these rows")
     args = parser.parse_args()
 
-    table = read_table()
+    # Take the block's table, lists and build folder
+    global BUILD, CI_TARGETS, WAIVERS, PACKAGES, SEARCH
+    block = BLOCKS[args.block]
+    BUILD = Path(args.build).resolve() if args.build else block["build"]
+    CI_TARGETS, WAIVERS = block["ci_targets"], block["waivers"]
+    PACKAGES, SEARCH = block["packages"], block["search"]
+    table = read_table(block["table"])
     if not table:
         print("no mutants drawn yet")
         print("0 passed, 1 failed")
@@ -222,7 +233,7 @@ def main():
             passed += 1
         else:
             failed += 1
-    write_table(table)
+    write_table(table, block["table"], block["header"])
     print(f"mutants: {time.monotonic() - started:.0f} s wall clock")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
