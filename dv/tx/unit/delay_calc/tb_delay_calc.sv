@@ -10,6 +10,7 @@ module tb_delay_calc;
   localparam int ELEMENTS = KDB_TX_CFG.elements;
   localparam int KIND_ABANDON = 1;
   localparam int DRAIN = 300;
+  localparam int IDLE = 128;
   localparam int SHOW_ERRORS = 20;
   localparam longint HALF = 64'sd1 << (TAU_FRAC - 1);
 
@@ -102,6 +103,7 @@ module tb_delay_calc;
   int      request_cycle;
   int      cycle;
   int      taus_fd;
+  int      idle_errors;
 
   function automatic void report_error(int index, string message);
     total_errors++;
@@ -283,6 +285,23 @@ module tb_delay_calc;
     end
   endtask
 
+  // Check the outputs between reset and the first request
+  // The element answers are held at zero, so an unknown bit of the delay
+  // write can only come from a register that reset missed.
+  task automatic idle();
+    idle_errors = 0;
+    for (int n = 1; n <= IDLE; n++) begin
+      @(negedge clk);
+      if (rsp !== '0 || elem_req !== '0 || evt !== '0 || delay_wr.valid !== 1'b0
+          || $isunknown(delay_wr)) begin
+        idle_errors++;
+        if (idle_errors <= SHOW_ERRORS)
+          $display("error: idle cycle %0d: rsp %0h elem_req %0h delay_wr %0h evt %0h", n, rsp, elem_req,
+                   delay_wr, evt);
+      end
+    end
+  endtask
+
   // Report each group, the cycle budget and the totals
   task automatic summarize(bit timed_out);
     int passed;
@@ -293,6 +312,13 @@ module tb_delay_calc;
     passed      = 0;
     failed      = 0;
     completed   = 0;
+    if (idle_errors == 0) begin
+      passed++;
+      $display("pass idle after reset: %0d cycles, outputs at rest and known", IDLE);
+    end else begin
+      failed++;
+      $display("FAIL idle after reset: %0d of %0d cycles wrong", idle_errors, IDLE);
+    end
     latency_max = '{0, 0};
     latency_min = '{1 << 30, 1 << 30};
     foreach (groups[g]) begin
@@ -360,8 +386,12 @@ module tb_delay_calc;
     issue_at    = 4;
     finished_at = -1;
     timed_out   = 1'b0;
+
+    // Hold every element answer at zero until the first request
+    foreach (table_entry[i]) table_entry[i] = '0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
+    idle();
     forever begin
       @(negedge clk);
       cycle++;
