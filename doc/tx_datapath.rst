@@ -463,7 +463,8 @@ fetch_rsp_t, calc_req_t, calc_rsp_t, fire_ctrl_t, fire_status_t)``
 The sequencer keeps the instance state of the specification and everything
 that the specification times by T_k. Per event it fetches in c + 1 (or
 P + 2 after a prepare word), checks the range in the cycle of
-``fetch_rsp_i.valid`` and requests the calculation in the next cycle, takes
+``fetch_rsp_i.valid`` and requests the calculation or halts in the next
+cycle, takes
 the waveform length of the descriptor's waveform from ``wave_len_i``, and
 checks the overrun when ``calc_rsp_i.done`` arrives. The PRI timer counts
 from the internal start, so the next start is exactly PRI clocks later. It
@@ -487,7 +488,8 @@ them.
        takes
      - Low from x + 1
    * - A range halt
-     - The cycle of ``fetch_rsp_i.valid``
+     - The cycle after ``fetch_rsp_i.valid``, so that the event memory's
+       output does not reach the halt logic and the counters in one cycle
    * - Delays ready and checked, or the overrun halt
      - The cycle after ``calc_rsp_i.done``, and ``ready_o`` one cycle later
    * - The end of a stop

@@ -819,7 +819,9 @@ Errors
      - What happens
      - Flag
    * - Descriptor out of range
-     - when the fetched descriptor is checked, before its start
+     - the second cycle after the cycle in which the descriptor is
+       fetched (P + 4 for the first event, T_k for the event after
+       event k), before its start
      - Halt, the event does not fire, recorded in ``HALT_EVENT``
      - ``range``
    * - Largest delay plus L above ``pri``

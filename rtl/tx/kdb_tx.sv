@@ -43,6 +43,25 @@ module kdb_tx
       .rst_sync_n(rst_sync_n)
   );
 
+  // Register the straps
+  // The straps are static, and a flop behind each keeps the port's input
+  // delay off the paths into the halt logic and the counters. They load
+  // while the synchronized reset is still low, so every unit sees them
+  // settled when it leaves reset.
+  logic [POSITION_W-1:0] position_q;
+  logic                  sync_master_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      position_q    <= '0;
+      sync_master_q <= 1'b0;
+    end else begin
+      position_q    <= position;
+      sync_master_q <= sync_master;
+    end
+  end
+
+
   // Fault clamp
   logic clear_n;
   logic fault;
@@ -86,8 +105,8 @@ module kdb_tx
   ) u_regs (
       .clk        (clk),
       .rst_n      (rst_sync_n),
-      .position   (position),
-      .sync_master(sync_master),
+      .position   (position_q),
+      .sync_master(sync_master_q),
       .fault_i    (fault),
       .tx_active_i(tx_active),
       .halt_in_i  (halt_in),
@@ -152,7 +171,7 @@ module kdb_tx
   ) u_sequencer (
       .clk           (clk),
       .rst_n         (rst_sync_n),
-      .sync_master   (sync_master),
+      .sync_master   (sync_master_q),
       .fault_i       (fault),
       .ctrl_i        (ctrl),
       .status_o      (seq_status),
@@ -188,7 +207,7 @@ module kdb_tx
   ) u_delay_calc (
       .clk       (clk),
       .rst_n     (rst_sync_n),
-      .position  (position),
+      .position  (position_q),
       .req_i     (calc_req),
       .rsp_o     (calc_rsp),
       .elem_req_o(elem_req),
@@ -246,7 +265,7 @@ module kdb_tx
 
   // Slaves never drive the sync word
   a_slave_quiet :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) !sync_master |-> sync_out == '0)
+  assert property (@(posedge clk) disable iff (!rst_sync_n) !sync_master_q |-> sync_out == '0)
   else $error("a slave drove a sync word");
 `endif
 

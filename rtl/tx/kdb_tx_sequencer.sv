@@ -132,6 +132,8 @@ module kdb_tx_sequencer
   logic         fetch_back;
   logic         calc_start_q;
   logic         range_bad;
+  logic         range_bad_q;
+  logic         range_checked_q;
   kdb_tx_desc_t desc_q;
   kdb_tx_desc_t fetched;
 
@@ -148,6 +150,8 @@ module kdb_tx_sequencer
       fetch_req_o     <= '0;
       fetch_pending_q <= 1'b0;
       calc_start_q    <= 1'b0;
+      range_bad_q     <= 1'b0;
+      range_checked_q <= 1'b0;
     end else begin
       fetch_req_o.valid <= take_prepare || take_start;
       if (take_prepare || take_start) begin
@@ -159,7 +163,9 @@ module kdb_tx_sequencer
       end else if (fetch_back) begin
         fetch_pending_q <= 1'b0;
       end
-      calc_start_q <= fetch_back && !range_bad && !halt;
+      calc_start_q    <= fetch_back && !range_bad && !halt;
+      range_bad_q     <= range_bad;
+      range_checked_q <= fetch_back && !halt;
     end
   end
 
@@ -219,7 +225,7 @@ module kdb_tx_sequencer
 
   always_comb begin
     cause = '0;
-    cause[FLAG_RANGE] = fetch_back && range_bad && !idle;
+    cause[FLAG_RANGE] = range_checked_q && range_bad_q && !idle;
     cause[FLAG_OVERRUN] = overrun_bad_q && active;
     cause[FLAG_BUSY] = fire_status_i.busy_error && !idle;
     cause[FLAG_HV_FAULT] = fault_i && !idle;

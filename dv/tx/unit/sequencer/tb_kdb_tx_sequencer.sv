@@ -826,15 +826,15 @@ module tb_kdb_tx_sequencer;
       check_own_halt(MASTER, FLAG_RANGE, 0, bad_index, names[kind]);
       if (kind == 5) begin
         check(starts[MASTER].size() == 0, "first event out of range: it started");
-        check(halts[MASTER].size() == 1 && halts[MASTER][0].cycle == w + 3 + 3,
-              "first event out of range: halt not at P + 3");
+        check(halts[MASTER].size() == 1 && halts[MASTER][0].cycle == w + 3 + 4,
+              "first event out of range: halt not at P + 4");
       end else begin
         check(starts[MASTER].size() == 1, $sformatf(
               "%s: %0d starts, expected 1", names[kind], starts[MASTER].size()));
         check(
             halts[MASTER].size() == 1 && starts[MASTER].size() == 1
-              && halts[MASTER][0].cycle == starts[MASTER][0] + 2,
-            $sformatf("%s: halt not in the cycle of the fetch response", names[kind]));
+              && halts[MASTER][0].cycle == starts[MASTER][0] + 3,
+            $sformatf("%s: halt not in the cycle after the fetch response", names[kind]));
       end
       check(!ctrl[MASTER].run, "CTRL.run still set after a halt");
       mem[0][bad_index] = make_desc(512, 0, 1'b0, 1'b0, 0, 10, 1'b1, 0);
