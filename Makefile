@@ -133,7 +133,7 @@ synth:
 synth-tx:
 	@rm -rf $(BUILD)/synth_tx; mkdir -p $(BUILD)/synth_tx
 	@echo "synthesizing kdb_tx, log in $(BUILD)/synth_tx/synth.log"
-	@$(call synth_run,kdb_tx,$(TX_F),$(TX_SDC),$(BUILD)/synth_tx,$(TX_MACROS)) > $(BUILD)/synth_tx/synth.log 2>&1 \
+	@$(call synth_run,kdb_tx,$(TX_F),$(TX_SDC),$(BUILD)/synth_tx,,$(TX_MACROS)) > $(BUILD)/synth_tx/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/synth_tx/synth.log; echo "0 passed, 1 failed"; exit 1; }
 	@$(SYNTH_SUMMARY) $(BUILD)/synth_tx kdb_tx | tee $(BUILD)/synth_tx/summary.txt
 
