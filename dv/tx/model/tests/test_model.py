@@ -1,0 +1,350 @@
+"""Register file, timeline, pages, halts, links and reset of the model."""
+
+import kdb_tx_model as km
+from kdb_tx_model import rm
+
+from helpers import four, single
+
+PROBE = dict(geom="phased", pitch_mm=0.2, elements=64, c_mps=1540.0)
+
+
+def read(bus, name, index=0):
+    value, ok = bus.read(rm.address(name, index))
+    assert ok
+    return value
+
+
+def test_reset_values_of_every_register():
+    _, _, bus, _ = single()
+    for name, register in rm.REGISTERS.items():
+        for index in range(register["count"]):
+            value, ok = bus.read(rm.address(name, index))
+            assert ok, name
+            expected = 0 if register["access"] == "WO" else rm.reset_word(name)
+            if name == "CONFIG":
+                expected = 64 | 1 << 14
+            if name == "STATUS":
+                expected = 1 << 8
+            assert value == expected, name
+
+
+def test_failed_accesses_change_nothing():
+    _, _, bus, _ = single()
+    assert not bus.write(rm.address("ID"), 1)
+    assert not bus.write(0x038, 1)
+    assert not bus.write(0x402, 1)
+    assert not bus.write(0x40C, 1)
+    assert not bus.write(rm.address("FRAMES"), 5, strb=0x7)
+    assert read(bus, "FRAMES") == 0
+    assert bus.read(0x03C)[1] is False
+    assert not bus.write(rm.address("CMD"), 2)
+
+
+def test_element_coordinates_read_sign_extended():
+    _, model, bus, _ = single()
+    assert bus.write(rm.table_address("ELEM", 5, 0), 0x3FFFFFF)
+    assert bus.write(rm.table_address("ELEM", 5, 1), 0xFC000000 | 12345)
+    assert bus.read(rm.table_address("ELEM", 5, 0))[0] == 0xFFFFFFFF
+    assert bus.read(rm.table_address("ELEM", 5, 1))[0] == 12345
+    assert model.elem_x[5] == -1
+
+
+def test_wave_len_follows_the_table():
+    _, _, bus, host = single()
+    host.waveform(2, "pulse", f_mhz=5.0, cycles=2)
+    assert read(bus, "WAVE_LEN", 2) == 160
+    assert bus.write(rm.table_address("WAVE", 1, bank=2), 3 << 10)
+    assert read(bus, "WAVE_LEN", 2) == 40
+
+
+def run_frames(host, bus, system, events, frames, frame_first=0):
+    host.run(frame_first=frame_first, frames=frames)
+    run_write = bus.cycle - 1
+    total = sum(e.fields["pri"] * (e.fields["repeats"] + 1) for e in events)
+    system.run_until(bus.cycle + frames * total + 2000)
+    return run_write
+
+
+def test_first_run_timeline():
+    system, model, bus, host = single(ready_delay=90)
+    host.waveform(0, "pulse", f_mhz=5.0, cycles=1)
+    event = host.event(**PROBE, mode="plane", steer_deg=3.0, pri=700, trigger_us=1.0)
+    w = run_frames(host, bus, system, [event], 1)
+    words = model.trace("sync_out")
+    prepare = words[1][0]
+    assert km.sync_fields(words[1][1])[0] == km.SYNC_PREPARE
+    assert prepare == w + 3
+    start = model.starts[0].cycle
+    assert start - 5 == prepare + 2 + 90
+    assert model.trace("tx_active")[1] == (start, 1)
+    assert model.trace("line_trigger")[1] == (start + 400, 1)
+    assert (prepare, 0) in model.trace("ready_out")
+    assert model.stops and model.flags >> km.FLAG["stopped"] & 1
+    assert read(bus, "EVENTS") == 1 and read(bus, "FRAMES_STARTED") == 1
+    assert read(bus, "STATUS") & 1 == 0 and read(bus, "CTRL") == 0
+
+
+def test_repeats_frames_and_minimum_pri():
+    system, model, bus, host = single()
+    host.waveform(0, "pulse", f_mhz=10.0, cycles=1)
+    events = [host.event(**PROBE, mode="plane", steer_deg=1.0, pri=512, repeat=3, index=0,
+                         last_in_frame=False, trigger_us=0.0),
+              host.event(**PROBE, mode="plane", steer_deg=-1.0, pri=600, repeat=2, index=1,
+                         last_in_frame=True, trigger_us=511 / 400)]
+    run_frames(host, bus, system, events, 2)
+    starts = [s.cycle for s in model.starts]
+    assert [s.index for s in model.starts] == [0, 0, 0, 1, 1] * 2
+    gaps = [b - a for a, b in zip(starts, starts[1:])]
+    assert gaps == [512, 512, 512, 600, 600, 512, 512, 512, 600]
+    assert [s.frame for s in model.starts] == [True, False, False, False, False] * 2
+    triggers = [cycle for cycle, value in model.trace("line_trigger") if value]
+    assert len(triggers) == 10
+    assert read(bus, "EVENTS") == 10 and read(bus, "FRAMES_STARTED") == 2
+
+
+def test_clear_run_stops_at_frame_end():
+    system, model, bus, host = single()
+    host.waveform(0, "pulse", f_mhz=10.0, cycles=1)
+    events = [host.event(**PROBE, mode="plane", steer_deg=0.0, pri=1000, index=i,
+                         last_in_frame=(i == 2)) for i in range(3)]
+    host.run(frames=0)
+    system.run_until(bus.cycle + 4500)
+    assert bus.write(rm.address("CTRL"), 0)
+    system.run_until(bus.cycle + 8000)
+    assert len(model.starts) % 3 == 0
+    stop_word = [c for c, w in model.trace("sync_out") if km.sync_fields(w)[0] == km.SYNC_STOP]
+    assert len(stop_word) == 1
+    assert stop_word[0] + 4 == model.starts[-1].cycle + 1000
+    assert model.halts == []
+    del events
+
+
+def test_commit_to_page_in_use_fails_and_flip_applies_at_frame():
+    system, model, bus, host = single()
+    host.waveform(0, "pulse", f_mhz=10.0, cycles=1)
+    for index in range(2):
+        host.event(**PROBE, mode="plane", steer_deg=0.0, pri=800, index=index,
+                   last_in_frame=(index == 1), page=0)
+    host.event(**PROBE, mode="plane", steer_deg=5.0, pri=900, index=0, last_in_frame=True,
+               page=1)
+    host.run(frames=0)
+    system.run_until(bus.cycle + 1000)
+    assert not bus.write(rm.address("COMMIT"), rm.pack("COMMIT", index=3, page=0))
+    assert bus.write(rm.address("COMMIT"), rm.pack("COMMIT", index=3, page=1))
+    assert bus.write(rm.address("CMD"), 2)
+    flip = bus.cycle - 1
+    system.run_until(bus.cycle + 5000)
+    pages = [(s.cycle, s.page) for s in model.starts]
+    changed = [cycle for (cycle, page), (_, before) in zip(pages[1:], pages) if page != before]
+    assert len(changed) == 1
+    assert all(page == 1 for _, page in pages if _ >= changed[0])
+    assert changed[0] - 5 >= flip + 1
+    assert read(bus, "STATUS") >> 4 & 1 == 1 and read(bus, "PAGE") == 1
+
+
+def test_range_error_halts_before_the_event():
+    system, model, bus, host = single()
+    host.waveform(0, "pulse", f_mhz=10.0, cycles=1)
+    host.event(**PROBE, mode="plane", pri=600, index=0, last_in_frame=False)
+    host.event(**PROBE, mode="plane", pri=600, trigger_us=2.0, index=1, last_in_frame=True)
+    system.run_until(bus.cycle + 10)
+    assert bus.write(rm.address("IRQ_MASK"), 1)
+    host.run(frames=1)
+    system.run_until(bus.cycle + 3000)
+    assert [s.index for s in model.starts] == [0]
+    assert model.halts[0][1] == "range"
+    assert model.halts[0][0] == model.starts[0].cycle
+    halt = read(bus, "HALT_EVENT")
+    assert halt == 1 | 0 << 12 | 1 << 15
+    assert read(bus, "HALTS", 0) == 1
+    assert model.trace("irq")[-1][1] == 1
+    h = model.halts[0][0]
+    assert (h + 1, 1) in model.trace("halt_out")
+    assert (h + 2, 1) in model.trace("irq")
+
+
+def test_overrun_halts_before_any_output():
+    system, model, bus, host = single()
+    host.waveform(0, "pulse", f_mhz=5.0, cycles=1)
+    host.event(geom="linear", pitch_mm=0.3, elements=64, c_mps=1540.0, mode="plane",
+               steer_deg=10.0, pri=512, index=0)
+    host.run(frames=1)
+    system.run_until(bus.cycle + 2000)
+    assert model.starts == [] and model.halts[0][1] == "overrun"
+    assert all(len(changes) == 1 for changes in model.element_changes())
+
+
+def test_abort_clamps_from_w_plus_4():
+    system, model, bus, host = single()
+    host.waveform(0, "pulse", f_mhz=1.0, cycles=4)
+    host.event(**PROBE, mode="plane", steer_deg=0.0, pri=3000, index=0)
+    host.run(frames=0)
+    system.run_until(model.starts[0].cycle + 500 if model.starts else bus.cycle + 700)
+    while not model.starts:
+        system.run_until(system.cycle + 100)
+    bus.idle(max(0, model.starts[0].cycle + 300 - bus.cycle))
+    assert bus.write(rm.address("CMD"), 1)
+    w = bus.cycle - 1
+    system.run_until(bus.cycle + 100)
+    assert model.halts == [(w + 1, "abort")]
+    assert model.trace("tx_active")[-1] == (w + 4, 0)
+    for changes in model.element_changes():
+        assert changes[-1][0] <= w + 4 and changes[-1][1] == 0
+
+
+def test_reset_keeps_event_memory_and_clears_registers():
+    system, model, bus, host = single()
+    host.event(**PROBE, mode="plane", pri=777, index=9)
+    assert bus.write(rm.address("FRAMES"), 5)
+    first = bus.cycle + 5
+    system.reset(0, first, first + 7)
+    assert model.trace("halt_out")[-1] == (first, 1)
+    bus.idle(first + 7 - bus.cycle)
+    assert model.trace("halt_out")[-1] == (first + 8, 0)
+    assert bus.write(rm.address("READBACK"), rm.pack("READBACK", index=9))
+    assert read(bus, "FRAMES") == 0
+    value, _ = bus.read(rm.table_address("DESC", 1))
+    assert value == 777
+
+
+def test_halt_out_drops_one_cycle_after_reset():
+    model = km.TxModel()
+    system = km.TxSystem([model])
+    system.reset(0, 0, 10)
+    system.run_until(30)
+    assert model.trace("halt_out") == [(0, 1), (11, 0)]
+
+
+def test_four_instances_fire_together():
+    system, buses, host = four()
+    host.waveform(0, "pulse", f_mhz=5.0, cycles=1)
+    setup = host.event(geom="linear", pitch_mm=0.3, elements=256, c_mps=1540.0, mode="focused",
+                       focus_mm=(40.0, 0.0), fnum=1.0, pri=5000, index=0)
+    host.run(frames=2, start=False)
+    assert buses[0].write(rm.address("CTRL"), 1)
+    for position in (3, 1, 2):
+        buses[position].idle(400 + 37 * position)
+        assert buses[position].write(rm.address("CTRL"), 1)
+    system.run_until(system.cycle + 15000)
+    starts = [[s.cycle for s in m.starts] for m in system.models]
+    assert len(starts[0]) == 2 and all(s == starts[0] for s in starts)
+    fired = 0
+    for position, model in enumerate(system.models):
+        times, active = setup.instance_times(position)
+        changes = model.element_changes()
+        for i in range(64):
+            if active[i]:
+                fired += 1
+                assert changes[i][1][0] - starts[0][0] in range(int(times[i]), int(times[i]) + 2)
+            else:
+                assert len(changes[i]) == 1
+    assert fired == setup.active.sum()
+    assert all(m.stops for m in system.models)
+
+
+def test_slave_abort_halts_every_instance_together():
+    system, buses, host = four()
+    host.waveform(0, "pulse", f_mhz=1.0, cycles=3)
+    host.event(geom="linear", pitch_mm=0.3, elements=256, c_mps=1540.0, mode="plane",
+               steer_deg=0.0, pri=3000, index=0)
+    host.run(frames=0)
+    system.run_until(system.cycle + 1000)
+    while not system.models[0].starts:
+        system.run_until(system.cycle + 50)
+    buses[2].idle(max(0, system.models[0].starts[0].cycle + 100 - buses[2].cycle))
+    assert buses[2].write(rm.address("CMD"), 1)
+    w = buses[2].cycle - 1
+    system.run_until(system.cycle + 200)
+    assert system.models[2].halts == [(w + 1, "abort")]
+    for position in (0, 1, 3):
+        assert system.models[position].halts == [(w + 3, "halt_in")]
+    ends = {m.trace("tx_active")[-1] for m in system.models}
+    assert ends == {(w + 4, 0)}
+
+
+def test_halted_slave_ignores_the_start_word_on_the_link():
+    system, buses, host = four()
+    host.waveform(0, "pulse", f_mhz=5.0, cycles=1)
+    host.event(geom="linear", pitch_mm=0.3, elements=256, c_mps=1540.0, mode="plane",
+               steer_deg=0.0, pri=1000, index=0)
+    host.run(frames=0)
+    while len(system.models[0].starts) < 1:
+        system.run_until(system.cycle + 50)
+    next_start = system.models[0].starts[0].cycle + 1000
+    buses[2].until(next_start - 8)
+    assert buses[2].write(rm.address("CMD"), 1)
+    w = buses[2].cycle - 1
+    assert w + 1 == next_start - 5
+    system.run_until(system.cycle + 100)
+    slave = system.models[2]
+    assert slave.halts == [(w + 1, "abort")]
+    assert slave.flags >> km.FLAG["sync"] & 1 == 0
+    assert slave.halt_count[km.FLAG["abort"]] == 1 and sum(slave.halt_count) == 1
+    assert all(len(m.starts) == 1 for m in system.models)
+
+
+def test_hv_fault_clears_at_once_and_halts_two_cycles_later():
+    system, model, bus, host = single()
+    host.waveform(0, "pulse", f_mhz=1.0, cycles=4)
+    host.event(**PROBE, mode="plane", steer_deg=0.0, pri=3000, index=0)
+    host.run(frames=0)
+    while not model.starts:
+        system.run_until(system.cycle + 50)
+    rise = model.starts[0].cycle + 100
+    system.hv_fault(0, rise, rise + 40)
+    system.run_until(rise + 10)
+    assert model.trace("tx_active")[-1] == (rise, 0)
+    assert all(changes[-1] == (rise, 0) for changes in model.element_changes())
+    assert model.halts == [(rise + 2, "hv_fault")]
+    assert model.trace("halt_out")[-1] == (rise + 3, 1)
+    bus.until(rise + 20)
+    assert not bus.write(rm.address("CTRL"), 1)
+    assert bus.write(rm.address("FLAGS"), 1 << km.FLAG["hv_fault"])
+    assert read(bus, "FLAGS") >> km.FLAG["hv_fault"] & 1
+    bus.until(rise + 60)
+    assert bus.write(rm.address("FLAGS"), 1 << km.FLAG["hv_fault"])
+    assert read(bus, "FLAGS") >> km.FLAG["hv_fault"] & 1 == 0
+    assert bus.write(rm.address("CTRL"), 1)
+
+
+def test_two_halt_causes_in_one_cycle_count_the_lowest():
+    system, model, bus, host = single()
+    host.waveform(0, "pulse", f_mhz=1.0, cycles=4)
+    host.event(**PROBE, mode="plane", steer_deg=0.0, pri=3000, index=0)
+    host.run(frames=0)
+    while not model.starts:
+        system.run_until(system.cycle + 50)
+    rise = model.starts[0].cycle + 100
+    bus.until(rise - 2)
+    assert bus.write(rm.address("CMD"), 1)
+    w = bus.cycle - 1
+    assert w + 1 == rise + 1
+    system.hv_fault(0, rise - 1, rise + 40)
+    system.run_until(rise + 10)
+    assert model.halts == [(rise + 1, "hv_fault")]
+    assert model.flags >> km.FLAG["hv_fault"] & 1 and model.flags >> km.FLAG["abort"] & 1
+    assert model.halt_count[km.FLAG["hv_fault"]] == 1 and sum(model.halt_count) == 1
+    assert model.halt_event >> 12 & 7 == km.FLAG["hv_fault"]
+
+
+def test_clear_on_armed_slave_meeting_the_first_prepare_word_halts_for_sync():
+    for reach in (1, 2):
+        system, buses, host = four()
+        host.waveform(0, "pulse", f_mhz=5.0, cycles=1)
+        host.event(geom="linear", pitch_mm=0.3, elements=256, c_mps=1540.0, mode="plane",
+                   steer_deg=0.0, pri=1000, index=0)
+        host.run(frames=1, start=False)
+        for position in (1, 2, 3):
+            assert buses[position].write(rm.address("CTRL"), 1)
+        buses[0].until(max(bus.cycle for bus in buses))
+        assert buses[0].write(rm.address("CTRL"), 1)
+        prepare = buses[0].cycle - 1 + 3
+        buses[1].until(prepare + reach - 3)
+        assert buses[1].write(rm.address("CTRL"), 0)
+        assert buses[1].cycle - 1 + 1 == prepare + reach
+        system.run_until(system.cycle + 300)
+        slave = system.models[1]
+        expected = "abort" if reach == 2 else "sync"
+        assert slave.halts == [(prepare + max(reach, 1), expected)], reach
+        assert all(model.halts for model in system.models), reach
+        assert not any(model.starts for model in system.models), reach
