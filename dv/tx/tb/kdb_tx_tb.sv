@@ -1,0 +1,68 @@
+// Transmit sequencer testbench top, one instance
+
+module kdb_tx_tb
+  import kdb_tx_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic [POSITION_W-1:0] position,
+    input  logic                 sync_master,
+    input  logic                 s_apb_psel,
+    input  logic                 s_apb_penable,
+    input  logic                 s_apb_pwrite,
+    input  logic [    APB_AW-1:0] s_apb_paddr,
+    input  logic [    APB_DW-1:0] s_apb_pwdata,
+    input  logic [  APB_DW/8-1:0] s_apb_pstrb,
+    input  logic [           2:0] s_apb_pprot,
+    output logic [    APB_DW-1:0] s_apb_prdata,
+    output logic                 s_apb_pready,
+    output logic                 s_apb_pslverr,
+    output logic [          63:0] tx_p,
+    output logic [          63:0] tx_n,
+    output logic                 tx_active,
+    output logic                 line_trigger,
+    output logic [   EVENT_W-1:0] line_event,
+    output logic [    SYNC_W-1:0] sync_out,
+    input  logic [    SYNC_W-1:0] sync_in,
+    output logic                 ready_out,
+    input  logic                 ready_in,
+    output logic                 halt_out,
+    input  logic                 halt_in,
+    input  logic                 hv_fault,
+    output logic                 irq
+);
+
+  kdb_tx u_dut (.*);
+
+  kdb_tx_port_log #(
+      .PATH("tx_ports.log")
+  ) u_log (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .hv_fault    (hv_fault),
+      .position    (position),
+      .sync_master (sync_master),
+      .psel        (s_apb_psel),
+      .penable     (s_apb_penable),
+      .pwrite      (s_apb_pwrite),
+      .paddr       (s_apb_paddr),
+      .pwdata      (s_apb_pwdata),
+      .pstrb       (s_apb_pstrb),
+      .prdata      (s_apb_prdata),
+      .pready      (s_apb_pready),
+      .pslverr     (s_apb_pslverr),
+      .tx_p        (tx_p),
+      .tx_n        (tx_n),
+      .tx_active   (tx_active),
+      .line_trigger(line_trigger),
+      .line_event  (line_event),
+      .sync_out    (sync_out),
+      .sync_in     (sync_in),
+      .ready_out   (ready_out),
+      .ready_in    (ready_in),
+      .halt_out    (halt_out),
+      .halt_in     (halt_in),
+      .irq         (irq)
+  );
+
+endmodule

@@ -1,0 +1,106 @@
+"""Reset in mid-traffic and an access in the first cycle after reset."""
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+
+import kdb_tx_regmap as rm
+from kdb_tx_env import TxEnv, cover_check, model_check, report, start_cycles
+from kdb_tx_host import TxHost
+
+PROBE = dict(geom="phased", pitch_mm=0.25, elements=64, c_mps=1500.0)
+WATCHDOG_POLLS = 200
+
+
+def load(host):
+    host.waveform(0, "pulse", f_mhz=2.5, cycles=4)
+    return [host.event(**PROBE, mode="focused", focus_mm=(30.0, -20.0 + 20.0 * index),
+                       index=index, pri=2400, trigger_us=1.0, last_in_frame=(index == 2))
+            for index in range(3)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def reset_mid_traffic_then_first_cycle_access(dut):
+    """rst_n falls while elements drive, then an access starts in the first cycle out of reset."""
+    say = dut._log.info
+    env = TxEnv(dut)
+    await env.start()
+    host = TxHost(env.bus)
+    events = load(host)
+    host.run(frames=0)
+    await env.drain()
+    say(f"run until stopped from cycle {env.cycle()}")
+
+    # Pull rst_n low between edges while the second event plays
+    for _ in range(WATCHDOG_POLLS):
+        starts = start_cycles(await env.port_log())
+        if len(starts) >= 2:
+            break
+        await ClockCycles(dut.clk, 50)
+    assert len(starts) >= 2, f"watchdog: {len(starts)} events started in {WATCHDOG_POLLS * 53} cycles"
+    second = starts[1]
+    await env.wait_until(second + 150)
+    await Timer(700, unit="ps")
+    dut.rst_n.value = 0
+    reset_cycle = env.cycle()
+    say(f"rst_n low in cycle {reset_cycle}, {reset_cycle - second} cycles after an event start")
+    await ClockCycles(dut.clk, 5)
+
+    # Release and queue an ID read one cycle before the block leaves reset
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    release = env.cycle()
+    out_of_reset = release + 2
+    await RisingEdge(dut.clk)
+    await Timer(1000, unit="ps")
+    read_id = cocotb.start_soon(env.read(rm.address("ID")))
+    await read_id
+    say(f"ID read after the release in cycle {release}")
+    await ClockCycles(dut.clk, 4)
+
+    # Reload the cleared tables and replay the kept descriptors
+    host.forget()
+    host.waveform(0, "pulse", f_mhz=2.5, cycles=4)
+    x_mm, z_mm = events[0].x_mm, events[0].z_mm
+    host.element_table(x_mm, z_mm)
+    host.run(frames=1)
+    await env.drain()
+    await ClockCycles(dut.clk, 3 * 2400 + 800)
+    await env.read(rm.address("EVENTS"))
+
+    # Check the reset cycle, the access and the ports
+    log = await env.port_log()
+    problems = []
+    at_reset = {name: [v for c, v in log.trace(name) if c <= reset_cycle][-1]
+                for name in ("tx_active", "sync_out", "ready_out", "halt_out", "irq", "line_trigger")}
+    driving = [e for e in range(64) if [v for c, v in log.elements[e] if c <= reset_cycle][-1]]
+    if driving:
+        problems.append(f"elements {driving[:8]} still driven in the cycle rst_n fell ({reset_cycle})")
+    expected = {"tx_active": 0, "sync_out": 0, "ready_out": 0, "halt_out": 1, "irq": 0,
+                "line_trigger": 0}
+    for name, value in expected.items():
+        if at_reset[name] != value:
+            problems.append(f"{name} is {at_reset[name]} in the cycle rst_n fell, expected {value}")
+    before = [e for e in range(64) if [v for c, v in log.elements[e] if c <= reset_cycle - 1][-1]]
+    say(f"{len(before)} elements drove in the cycle before the reset, {len(driving)} in its cycle")
+    points = {"elements_driving_before_reset": len(before),
+              "access_in_first_cycle_out_of_reset": int(any(a.setup == out_of_reset for a in log.accesses)),
+              "events_from_kept_descriptors": len([c for c in start_cycles(log) if c > out_of_reset])}
+    problems += cover_check(say, points)
+    access = next((a for a in log.accesses if a.setup >= release), None)
+    if access is None or access.setup != out_of_reset:
+        problems.append(f"the ID read was set up in cycle {access.setup if access else None}, "
+                        f"not in the first cycle out of reset ({out_of_reset})")
+    elif (access.done, access.rdata, access.error) != (out_of_reset + 2, 0x4B445458, False):
+        problems.append(f"ID read set up in cycle {access.setup}: expected done in "
+                        f"{out_of_reset + 2} with 0x4b445458, seen done in {access.done} with "
+                        f"0x{access.rdata:08x}, pslverr {int(access.error)}")
+    halt_drop = [c for c, v in log.trace("halt_out") if v == 0 and c > release]
+    if not halt_drop or halt_drop[0] != out_of_reset + 1:
+        problems.append(f"halt_out fell in cycle {halt_drop[:1]}, expected {out_of_reset + 1}")
+    later = [c for c in start_cycles(log) if c > out_of_reset]
+    if len(later) != 3:
+        problems.append(f"{len(later)} events after the reset from the kept descriptors, expected 3")
+    _, differences = model_check(log, say)
+    report(say, "ports against the model", differences)
+    report(say, "reset", problems)
+    assert not problems and not differences
