@@ -1,0 +1,480 @@
+"""Four instances, one master, on a 256-element linear probe."""
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+import kdb_tx_model as km
+import kdb_tx_regmap as rm
+from kdb_tx_chain_env import (ELEMENTS, INSTANCES, PROBE, ChainEnv, any_drive, check_fire_times,
+                              check_whole_aperture, finish, flag_bits, flag_names, plays,
+                              read_all)
+
+DEAD = (5, 70, 200)
+TIMEOUT_US = 2000
+
+
+def frame_events(host, page=0, focus=((40.0, 0.0), (30.0, 12.0)), plane=-8.0, write_table=True):
+    """A frame of three events: two focused, one plane wave, the last ends the frame."""
+    events = {}
+    events[(page, 0)] = host.event(**PROBE, mode="focused", focus_mm=focus[0], waveform=0,
+                                   repeat=2, index=0, page=page, last_in_frame=False,
+                                   trigger_us=1.0, dead=DEAD, write_table=write_table)
+    events[(page, 1)] = host.event(**PROBE, mode="focused", focus_mm=focus[1], fnum=1.5,
+                                   waveform=1, index=1, page=page, last_in_frame=False,
+                                   dead=DEAD, write_table=write_table)
+    events[(page, 2)] = host.event(**PROBE, mode="plane", steer_deg=plane, waveform=0,
+                                   index=2, page=page, last_in_frame=True,
+                                   dead=DEAD, write_table=False)
+    return events
+
+
+def frame_length(events, page=0):
+    return sum(setup.fields["pri"] * (setup.fields["repeats"] + 1)
+               for (event_page, _), setup in events.items() if event_page == page)
+
+
+async def load(env, page=0, **options):
+    env.host.waveform(0, "pulse", f_mhz=5.0, cycles=2)
+    env.host.waveform(1, "pulse", f_mhz=7.5, cycles=1)
+    events = frame_events(env.host, page=page, **options)
+    await env.drain()
+    return events
+
+
+def check_plays(env, logs, events, after, end, cuts=(), cut_instance=None):
+    """Fire times of every started event and the whole-aperture rule.
+
+    An event whose window holds a cycle of cuts (a halt or a reset) is judged
+    by the whole-aperture rule alone.
+    """
+    say = env.say
+    problems = []
+    started = plays(logs[0], after)
+    for number, (start, page, index) in enumerate(started):
+        setup = events.get((page, index))
+        if setup is None:
+            problems.append(f"event {number} at T = {start} names page {page} index {index}, "
+                            f"which the test did not load")
+            continue
+        stop = started[number + 1][0] if number + 1 < len(started) else end
+        cut = any(start - 8 <= cycle < stop for cycle in cuts)
+        if not cut:
+            problems += check_fire_times(say, logs, setup, start, stop,
+                                         f"event {number} (page {page}, index {index})")
+        problems += check_whole_aperture(say, logs, env.host, [(start, setup, None)], stop,
+                                         cut_instance=cut_instance if cut else None)
+    return started, problems
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def chain_fire_times_two_frames(dut):
+    """Every element of the 256 at its float64 time, all four instances on the master's T_k."""
+    env = ChainEnv(dut)
+    await env.start()
+    say = env.say
+    events = await load(env)
+    env.host.run(page=0, frame_first=0, frames=2, irq_mask=0x3FF)
+    await env.drain()
+    begin = env.cycle()
+    say(f"run set on every instance by cycle {begin}, two frames of {frame_length(events)} clocks")
+    await env.wait(2 * frame_length(events) + 1000)
+    flags = await read_all(env, "FLAGS")
+    status = await read_all(env, "STATUS")
+    counts = await read_all(env, "EVENTS")
+
+    logs = await env.port_logs()
+    end = max(log.last_cycle for log in logs)
+    started, problems = check_plays(env, logs, events, env.test_start, end)
+    expected_order = [(0, 0)] * 2 + [(0, 1), (0, 2)]
+    if [(page, index) for _, page, index in started] != expected_order * 2:
+        problems.append(f"play order {[(p, i) for _, p, i in started]}, expected "
+                        f"{expected_order * 2}")
+    others = []
+    for instance in range(INSTANCES):
+        if flags[instance] != flag_bits("stopped"):
+            others.append(f"instance {instance}: FLAGS {flag_names(flags[instance])}, expected "
+                          f"['stopped'] after two frames")
+        if status[instance] & 1:
+            others.append(f"instance {instance}: STATUS.running still 1 after the last frame")
+        if counts[instance] != len(started):
+            others.append(f"instance {instance}: EVENTS {counts[instance]}, {len(started)} "
+                          f"start words")
+    await finish(env, [("fire times and apertures", problems), ("registers", others)])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def chain_run_set_at_different_times(dut):
+    """Slaves first then the master, and the master first with the slaves 400 cycles late."""
+    env = ChainEnv(dut)
+    await env.start()
+    say = env.say
+    events = await load(env)
+    problems = []
+    for instance in range(INSTANCES):
+        await env.write(instance, "FRAMES", 1)
+
+    # Arm the slaves one by one, far apart, then the master
+    for instance, gap in ((3, 150), (1, 300), (2, 100)):
+        await env.write(instance, "CTRL", 1)
+        await env.wait(gap)
+    armed = await read_all(env, "STATUS")
+    for instance in (1, 2, 3):
+        if rm.unpack("STATUS", armed[instance])["armed"] != 1:
+            problems.append(f"slave {instance}: STATUS.armed 0 while waiting for the master")
+    first = await env.write(0, "CTRL", 1)
+    say(f"slaves armed in turn, master's run written in cycle {first.done}")
+    await env.wait(frame_length(events) + 800)
+
+    # Arm the master first and the slaves 400 cycles and more later
+    await env.write(0, "CTRL", 1)
+    await env.wait(400)
+    status = rm.unpack("STATUS", await env.read(0, "STATUS"))
+    say(f"master alone for 400 cycles: STATUS {status}")
+    if not (status["running"] and status["armed"]) or status["ready_in"]:
+        problems.append(f"master with no slave armed: STATUS {status}, expected running, armed "
+                        f"and ready_in 0")
+    if any(int(dut.tx_p.value) >> (64 * p) & ((1 << 64) - 1) for p in range(INSTANCES)):
+        problems.append("an element fires before every slave is armed")
+    for instance, gap in ((2, 50), (3, 250), (1, 0)):
+        await env.write(instance, "CTRL", 1)
+        await env.wait(gap)
+    await env.wait(frame_length(events) + 800)
+
+    logs = await env.port_logs()
+    end = max(log.last_cycle for log in logs)
+    started, aperture = check_plays(env, logs, events, env.test_start, end)
+    problems += aperture
+    prepares = [cycle for cycle, word in logs[0].words("sync_out")
+                if km.sync_fields(word)[0] == km.SYNC_PREPARE and cycle >= env.test_start]
+    say(f"prepare words in log cycles {prepares}")
+    # Judge the second run in log cycles, which the requester's cycles need not match
+    run_writes = [a.done for a in logs[0].accesses if a.write and a.addr == rm.address("CTRL")
+                  and a.data & 1 and not a.error]
+    if len(run_writes) < 2:
+        problems.append(f"{len(run_writes)} run writes on the master in the log, expected 2")
+    else:
+        slave_writes = [a.done for p in (1, 2, 3) for a in logs[p].accesses if a.write
+                        and a.addr == rm.address("CTRL") and a.data & 1 and a.done > run_writes[1]]
+        last_slave = max(slave_writes) if slave_writes else None
+        early = [cycle for cycle in prepares if run_writes[1] <= cycle <= (last_slave or 0)]
+        late_prepares = [cycle for cycle in prepares if cycle > (last_slave or 0)]
+        say(f"second run: master armed in log cycle {run_writes[1]}, last slave {last_slave}, "
+            f"prepare words after it {late_prepares}")
+        if len(slave_writes) != 3:
+            problems.append(f"{len(slave_writes)} late slave run writes in the log, expected 3")
+        if early:
+            problems.append(f"prepare word in cycle {early[0]} before the last slave was armed "
+                            f"in cycle {last_slave}")
+        if len(late_prepares) != 1:
+            problems.append(f"{len(late_prepares)} prepare words after the last slave was armed, "
+                            f"expected 1")
+    if len(started) != 8:
+        problems.append(f"{len(started)} events started, expected two frames of 4")
+    await finish(env, [("run order", problems)])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def chain_page_flip_and_stop(dut):
+    """Rewrite page 1 while page 0 runs, flip, check that all four change at one event, stop."""
+    env = ChainEnv(dut)
+    await env.start()
+    say = env.say
+    host = env.host
+    events = await load(env)
+    host.run(page=0, frame_first=0, frames=0, irq_mask=0x3FF)
+    await env.drain()
+    await env.wait(frame_length(events) // 2)
+    problems = []
+
+    # Commit new descriptors to the page not in use
+    page_one = frame_events(host, page=1, focus=((50.0, -10.0), (20.0, 25.0)), plane=6.0,
+                            write_table=False)
+    await env.drain()
+    events.update(page_one)
+
+    # Commit to the page in use, which must fail and leave it as it was
+    for instance in (0, 2):
+        await env.write(instance, "COMMIT", rm.pack("COMMIT", index=0, page=0), expect_error=True)
+        await env.write(instance, "READBACK", rm.pack("READBACK", index=0, page=0))
+        words = [await env.read(instance, rm.table_address("DESC", word)) for word in range(8)]
+        if tuple(words) != tuple(events[(0, 0)].words):
+            problems.append(f"instance {instance}: page 0 index 0 reads back "
+                            f"{[hex(w) for w in words]} after a failed commit")
+    for instance in (1, 3):
+        await env.write(instance, "CMD", rm.pack("CMD", flip=1), expect_error=True)
+
+    # Flip on the master
+    flip = await env.write(0, "CMD", rm.pack("CMD", flip=1))
+    pending = rm.unpack("STATUS", await env.read(0, "STATUS"))["flip_pending"]
+    say(f"flip written in cycle {flip.done}, flip_pending {pending}")
+    await env.wait(2 * frame_length(events, page=1) + 200)
+    pages = [rm.unpack("STATUS", word)["page"] for word in await read_all(env, "STATUS")]
+    registers = [word & 1 for word in await read_all(env, "PAGE")]
+    if pages != [1] * INSTANCES or registers != [1] * INSTANCES:
+        problems.append(f"after the flip STATUS.page {pages} and PAGE {registers}, expected 1")
+
+    # Stop at the end of the frame
+    stop = await env.write(0, "CTRL", 0)
+    await env.wait(frame_length(events, page=1) + 600)
+    flags = await read_all(env, "FLAGS")
+    status = await read_all(env, "STATUS")
+    ctrl = await read_all(env, "CTRL")
+    for instance in range(INSTANCES):
+        if flags[instance] != flag_bits("stopped") or status[instance] & 1 or ctrl[instance] & 1:
+            problems.append(f"instance {instance} after the stop: FLAGS "
+                            f"{flag_names(flags[instance])}, STATUS 0x{status[instance]:03x}, "
+                            f"CTRL {ctrl[instance]}; expected stopped, idle, run 0")
+    if int(dut.halt_out.value):
+        problems.append(f"halt_out 0b{int(dut.halt_out.value):04b} after a stop, expected 0")
+
+    logs = await env.port_logs()
+    end = max(log.last_cycle for log in logs)
+    started, aperture = check_plays(env, logs, events, env.test_start, end)
+    problems += aperture
+    order = [(page, index) for _, page, index in started]
+    say(f"play order {order}")
+    changes = [number for number in range(1, len(order)) if order[number][0] != order[number - 1][0]]
+    if len(changes) != 1 or order[changes[0]] != (1, 0) or order[changes[0] - 1] != (0, 2):
+        problems.append(f"the page changes at plays {changes}, expected once, from the last event "
+                        f"of a page-0 frame to the first of page 1")
+    if order and order[-1][1] != 2:
+        problems.append(f"the run stopped after index {order[-1][1]}, not at a frame end")
+    tail = any_drive(logs, started[-1][0] + events[(1, 2)].fields["pri"], end) if started else {}
+    if tail:
+        problems.append(f"{len(tail)} elements fire after the last event of the stopped run")
+    stops = [cycle for cycle, word in logs[0].words("sync_out")
+             if km.sync_fields(word)[0] == km.SYNC_STOP]
+    say(f"stop cleared in requester cycle {stop.done}, stop word in log cycle {stops}")
+    if len(stops) != 1:
+        problems.append(f"{len(stops)} stop words, expected 1")
+    await finish(env, [("page flip and stop", problems)])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def chain_abort_one_slave(dut):
+    """CMD.abort on slave 2 in mid-event, then RUN cleared on active slave 1."""
+    env = ChainEnv(dut)
+    await env.start()
+    say = env.say
+    events = await load(env)
+    problems = []
+
+    for cause, instance, write in (("abort", 2, ("CMD", rm.pack("CMD", abort=1))),
+                                   ("abort", 1, ("CTRL", 0))):
+        env.host.run(page=0, frame_first=0, frames=0, irq_mask=0x3FF)
+        await env.drain()
+        await env.wait(frame_length(events) + 150)
+        result = await env.write(instance, write[0], write[1])
+        say(f"{write[0]} written on slave {instance}, pready in cycle {result.done}")
+        await env.wait(40)
+        flags = await read_all(env, "FLAGS")
+        ctrl = await read_all(env, "CTRL")
+        status = await read_all(env, "STATUS")
+        halts = [await env.read(p, "HALTS", km.FLAG[cause if p == instance else "halt_in"])
+                 for p in range(INSTANCES)]
+        events_seen = await read_all(env, "HALT_EVENT")
+        for p in range(INSTANCES):
+            flag = cause if p == instance else "halt_in"
+            if not flags[p] >> km.FLAG[flag] & 1:
+                problems.append(f"instance {p}: FLAGS {flag_names(flags[p])}, expected {flag}")
+            if ctrl[p] & 1 or status[p] & 1:
+                problems.append(f"instance {p}: CTRL.run {ctrl[p] & 1}, STATUS.running "
+                                f"{status[p] & 1} after the halt")
+            if halts[p] < 1:
+                problems.append(f"instance {p}: HALTS[{flag}] {halts[p]}")
+            fields = rm.unpack("HALT_EVENT", events_seen[p])
+            if not fields["valid"] or fields["cause"] != km.FLAG[flag]:
+                problems.append(f"instance {p}: HALT_EVENT {fields}, expected cause "
+                                f"{km.FLAG[flag]}")
+        if int(dut.halt_out.value) != 0xF or int(dut.irq.value) != 0xF or int(dut.tx_active.value):
+            problems.append(f"after the halt halt_out 0b{int(dut.halt_out.value):04b}, irq "
+                            f"0b{int(dut.irq.value):04b}, tx_active "
+                            f"0b{int(dut.tx_active.value):04b}; expected 1111, 1111, 0000")
+        for p in range(INSTANCES):
+            await env.write(p, "FLAGS", 0x3FF)
+
+    logs = await env.port_logs()
+    end = max(log.last_cycle for log in logs)
+    cuts = [access.done for position in (1, 2) for access in logs[position].accesses
+            if access.write and ((access.addr == rm.address("CMD") and access.data & 1)
+                                 or (access.addr == rm.address("CTRL") and not access.data & 1))]
+    say(f"halting writes in log cycles {cuts}")
+    if len(cuts) != 2:
+        problems.append(f"{len(cuts)} halting writes found in the slaves' logs, expected 2")
+    started, aperture = check_plays(env, logs, events, env.test_start, end, cuts=cuts)
+    problems += aperture
+    await finish(env, [("abort on one slave", problems)])
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def chain_reset_one_slave_then_master(dut):
+    """Slave 2 reset alone in mid-traffic, a restart, then the master reset alone."""
+    env = ChainEnv(dut)
+    await env.start()
+    say = env.say
+    events = await load(env)
+    problems = []
+    cuts = []
+
+    env.host.run(page=0, frame_first=0, frames=0, irq_mask=0x3FF)
+    await env.drain()
+    for instance in (2, 0):
+        await env.wait(frame_length(events) + 200)
+        low, first = await env.reset_alone(instance, access=(rm.address("ID"), False, 0))
+        say(f"instance {instance} reset from cycle {low}; ID read set up in cycle {first.setup} "
+            f"gave 0x{first.rdata:08x}, pslverr {int(first.error)}, {first.waits} wait state(s)")
+        cuts.append(low)
+        if first.error or first.waits != 1 or first.rdata != rm.reset_word("ID"):
+            problems.append(f"instance {instance}: access in the first cycle out of reset "
+                            f"answered 0x{first.rdata:08x}, pslverr {int(first.error)}, "
+                            f"{first.waits} wait states; expected the ID with one wait state")
+        await env.wait(frame_length(events))
+        flags = await read_all(env, "FLAGS")
+        for p in range(INSTANCES):
+            if p == instance:
+                continue
+            if not flags[p] >> km.FLAG["halt_in"] & 1:
+                problems.append(f"instance {p}: FLAGS {flag_names(flags[p])} after instance "
+                                f"{instance} was reset, expected halt_in")
+        if int(dut.halt_out.value) & ~(1 << instance) & 0xF != 0xF & ~(1 << instance):
+            problems.append(f"halt_out 0b{int(dut.halt_out.value):04b} after the reset of "
+                            f"instance {instance}, the others should stay halted")
+        if instance != 2:
+            break
+
+        # Restart the others first: the master must wait for the reset slave
+        for p in (0, 1, 3):
+            await env.write(p, "FLAGS", 0x3FF)
+        for p in (1, 3, 0):
+            await env.write(p, "CTRL", 1)
+        await env.wait(400)
+        status = rm.unpack("STATUS", await env.read(0, "STATUS"))
+        say(f"master with slave 2 not yet reloaded: STATUS {status}")
+        if not status["armed"] or status["ready_in"]:
+            problems.append(f"master with slave 2 fresh from reset: STATUS {status}, expected "
+                            f"armed with ready_in 0")
+
+        # Reload slave 2 alone and arm it
+        for element in range(ELEMENTS):
+            for word, value in enumerate(env.host.table[(2, element)]):
+                await env.write(2, rm.table_address("ELEM", element, word), value)
+        for bank in (0, 1):
+            for run, word in enumerate(env.host.wave_words[bank]):
+                await env.write(2, rm.table_address("WAVE", run, bank=bank), word)
+        await env.write(2, "IRQ_MASK", 0x3FF)
+        await env.write(2, "CTRL", 1)
+
+    # Reload every instance after the master's reset and play one frame
+    env.host.forget()
+    env.host.waveform(0, "pulse", f_mhz=5.0, cycles=2)
+    env.host.waveform(1, "pulse", f_mhz=7.5, cycles=1)
+    env.host.element_table(events[(0, 0)].x_mm, events[(0, 0)].z_mm, dead=DEAD)
+    await env.drain()
+    for p in range(INSTANCES):
+        await env.write(p, "FLAGS", 0x3FF)
+
+    # Play a clean run after both resets
+    env.host.run(page=0, frame_first=0, frames=1, irq_mask=0x3FF)
+    await env.drain()
+    await env.wait(frame_length(events) + 800)
+
+    logs = await env.port_logs()
+    end = max(log.last_cycle for log in logs)
+    started = plays(logs[0], env.test_start)
+    say(f"{len(started)} events started over the test")
+
+    # Check fire times and apertures, the event cut by a reset with its slack
+    resets = [logs[p].changes["rst_n"] for p in (2, 0)]
+    reset_cycles = [next(cycle for cycle, level in trace if level == 0 and cycle > env.test_start + 10)
+                    for trace in resets]
+    for number, (start, page, index) in enumerate(started):
+        stop = started[number + 1][0] if number + 1 < len(started) else end
+        setup = events[(page, index)]
+        cut = None
+        for instance, cycle in zip((2, 0), reset_cycles):
+            if start <= cycle < stop:
+                cut = instance
+        if cut is None:
+            problems += check_fire_times(say, logs, setup, start, stop,
+                                         f"event {number} (page {page}, index {index})")
+        problems += check_whole_aperture(say, logs, env.host, [(start, setup, None)], stop,
+                                         cut_instance=cut)
+    for cycle, instance in zip(reset_cycles, (2, 0)):
+        after = [start for start, _, _ in started if start > cycle]
+        restart = [a.done for a in logs[0].accesses if a.write and a.addr == rm.address("CTRL")
+                   and a.data & 1 and a.done > cycle]
+        if after and restart and after[0] < restart[0]:
+            problems.append(f"an event starts in cycle {after[0]} after the reset of instance "
+                            f"{instance} in cycle {cycle}, before the next run")
+    # Check that no prepare word came while slave 2 was fresh from reset
+    master_runs = [a.done for a in logs[0].accesses if a.write and a.addr == rm.address("CTRL")
+                   and a.data & 1 and reset_cycles[0] < a.done < reset_cycles[1]]
+    slave_runs = [a.done for a in logs[2].accesses if a.write and a.addr == rm.address("CTRL")
+                  and a.data & 1 and reset_cycles[0] < a.done < reset_cycles[1]]
+    prepares = [cycle for cycle, word in logs[0].words("sync_out")
+                if km.sync_fields(word)[0] == km.SYNC_PREPARE]
+    if len(master_runs) != 1 or len(slave_runs) != 1:
+        problems.append(f"run writes between the resets: master {master_runs}, slave 2 "
+                        f"{slave_runs}, expected one each")
+    else:
+        early = [cycle for cycle in prepares if master_runs[0] < cycle <= slave_runs[0]]
+        if early:
+            problems.append(f"prepare word in cycle {early[0]} while slave 2 was not armed "
+                            f"(armed in cycle {slave_runs[0]})")
+        if not [cycle for cycle in prepares if slave_runs[0] < cycle < reset_cycles[1]]:
+            problems.append("no prepare word after slave 2 was reloaded and armed")
+    final = [s for s in started if s[0] > max(reset_cycles)]
+    if len(final) != 4:
+        problems.append(f"the run after both resets started {len(final)} events, expected 4")
+    await finish(env, [("resets of one instance", problems)])
+
+
+async def next_start_word(env, limit):
+    """Cycle of the next start word on the master's sync_out, watched at falling edges."""
+    for _ in range(limit):
+        await FallingEdge(env.dut.clk)
+        word = int(env.dut.sync_out.value) & 0xFFF
+        if km.sync_fields(word)[0] == km.SYNC_START:
+            return env.cycle()
+    return None
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def chain_abort_around_a_start(dut):
+    """CMD.abort on slave 2 reaching it in each cycle from T_1 - 6 to T_1 + 1: no partial aperture."""
+    env = ChainEnv(dut)
+    await env.start()
+    say = env.say
+    env.host.waveform(0, "pulse", f_mhz=5.0, cycles=1)
+    event = env.host.event(**PROBE, mode="plane", steer_deg=3.0, waveform=0, index=0,
+                           last_in_frame=True, dead=DEAD)
+    await env.drain()
+    events = {(0, 0): event}
+    pri = event.fields["pri"]
+    problems = []
+    cuts = []
+    for offset in range(-6, 2):
+        env.host.run(page=0, frame_first=0, frames=0, irq_mask=0x3FF)
+        await env.drain()
+        word = await next_start_word(env, 2000)
+        if word is None:
+            problems.append(f"offset {offset}: no start word after the run was set")
+            break
+
+        # Place the abort so that its pulse reaches slave 2 in T_1 + offset
+        target = word + 4 + pri + offset
+        results = await env.accesses_at((2, rm.address("CMD"), True, rm.pack("CMD", abort=1),
+                                         target - 3))
+        say(f"offset {offset}: T_0 = {word + 4}, abort pready in cycle {results[0].done}, "
+            f"reaching the sequencer in {results[0].done + 1}")
+        cuts.append(results[0].done)
+        await env.wait(pri + 200)
+        for position in range(INSTANCES):
+            await env.write(position, "FLAGS", 0x3FF)
+
+    logs = await env.port_logs()
+    end = max(log.last_cycle for log in logs)
+    started, aperture = check_plays(env, logs, events, env.test_start, end, cuts=cuts)
+    problems += aperture
+    say(f"{len(started)} events started over {len(cuts)} runs")
+    await finish(env, [("abort around a start", problems)])
