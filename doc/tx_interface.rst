@@ -668,7 +668,9 @@ event's aperture) so that every τ_i is at least zero:
 * plane wave, t_ref ≥ max over the aperture of −(a·x_i + b·z_i),
 
 rounded up to the 2^-14 grid. The smallest such t_ref makes the earliest
-element fire at T_k. The largest path of the specified geometries (convex
+element fire at T_k. Because t_ref is unsigned, a plane wave for which
+a·x_i + b·z_i is positive over the whole aperture takes t_ref = 0, and its
+earliest element then fires at T_k plus the smallest of those terms. The largest path of the specified geometries (convex
 radius up to 80 mm, 256 elements, focus up to 200 mm at ±45°) is about
 230 mm, or 65,714 clocks at 1,400 m/s, which t_ref holds. A delay spread
 above 65,535 clocks saturates.
