@@ -350,12 +350,11 @@ class TxModel:
 
     def _clamp_outputs(self, cycle):
         """Cut every scheduled output at cycle: clamped from there on."""
-        for segments in self.segments:
-            while segments and segments[-1][0] >= cycle:
-                segments.pop()
-            if segments and segments[-1][1] > cycle:
-                start, _, level = segments[-1]
-                segments[-1] = (start, cycle, level)
+        for element, segments in enumerate(self.segments):
+            self.segments[element] = [(start, min(end, cycle), level)
+                                      for start, end, level in segments if start < cycle]
+        for when in [when for when in self.pending if when >= cycle]:
+            self.pending[when] = [item for item in self.pending[when] if item[0] != "on_time"]
         while self.active_spans and self.active_spans[-1][0] >= cycle:
             self.active_spans.pop()
         if self.active_spans and self.active_spans[-1][1] > cycle:
@@ -364,8 +363,7 @@ class TxModel:
             self.current.ends = [min(end, cycle) for end in self.current.ends]
 
     def _cut_triggers(self, cycle):
-        while self.triggers and self.triggers[-1][0] >= cycle:
-            self.triggers.pop()
+        self.triggers = [trigger for trigger in self.triggers if trigger[0] < cycle]
 
     def _fire(self, started):
         """Schedule every element's runs and tx_active for a started event."""
@@ -393,8 +391,8 @@ class TxModel:
                     break
                 cycle += length
             if limited:
-                self.pending.setdefault(limit_cycle - 1, []).append(("on_time", i))
-                self._wake(limit_cycle - 1)
+                self.pending.setdefault(limit_cycle, []).append(("on_time", i))
+                self._wake(limit_cycle)
             ends = start + started.delays[i] + started.length
             started.ends[i] = ends
             end_active = ends if end_active is None else max(end_active, ends)
@@ -848,8 +846,6 @@ class TxModel:
         self._wake(done)
 
     def _calc_done(self, cycle, prepared):
-        if prepared is not self.prepared or self.state == IDLE:
-            return
         desc = prepared.desc
         delays = event_delays(desc, self.elem_x, self.elem_z, self.elem_disable, self.position)
         prepared.delays = delays
@@ -857,6 +853,10 @@ class TxModel:
         if count:
             self._set_flag("saturate")
             self.saturated = min(self.saturated + count, COUNT_MAX)
+
+        # Count a computation that a halt or a stop left running, but judge only the live one
+        if prepared is not self.prepared or self.state == IDLE:
+            return
         length = self.wave_length(desc.waveform)
         if delays.any_enabled and length > 0 and delays.largest + length > desc.pri:
             self._halt(cycle, "overrun", event=(prepared.page, prepared.index))
@@ -937,12 +937,35 @@ class TxModel:
         result = []
         for segments in self.segments:
             changes = [(0, LEVEL_CLAMP)]
-            for start, end, level in segments:
+            for start, end, level in _paint(segments):
                 if start < end:
                     changes.append((start, level))
                     changes.append((end, LEVEL_CLAMP))
             result.append(_merge(changes))
         return result
+
+
+def _paint(segments):
+    """Segments in time order, a later one overriding an earlier one where they overlap."""
+    painted = []
+    for start, end, level in segments:
+        if start >= end:
+            continue
+        kept = []
+        while painted and painted[-1][1] > start:
+            kept.append(painted.pop())
+        if not kept:
+            painted.append((start, end, level))
+            continue
+        for old_start, old_end, old_level in reversed(kept):
+            if old_start < start:
+                painted.append((old_start, start, old_level))
+        painted.append((start, end, level))
+        for old_start, old_end, old_level in reversed(kept):
+            if old_end > end:
+                painted.append((max(old_start, end), old_end, old_level))
+        painted.sort()
+    return painted
 
 
 def _merge(changes):
@@ -956,6 +979,35 @@ def _merge(changes):
         if len(merged) > 1 and merged[-1][1] == merged[-2][1]:
             merged.pop()
     return merged
+
+
+def fault_timeline(pulses):
+    """(cycle, kind) changes of the synchronized level and the clear.
+
+    A pulse (rise, fall) is high in the cycles rise to fall - 1 as sampled at
+    the rising edge that closes each one, and fall None holds it high.
+    """
+    first = min(rise for rise, _ in pulses)
+    last = max(rise if fall is None else fall for rise, fall in pulses) + 8
+    catch = stage = level = 0
+    past = [0, 0]
+    clear_before = 1
+    changes = []
+    for cycle in range(first, last):
+        high = any(rise <= cycle and (fall is None or cycle < fall) for rise, fall in pulses)
+        clear = int(bool(high or catch or stage or level or any(past)))
+        if clear_before and not clear:
+            changes.append((cycle, "clear_off"))
+        clear_before = clear
+
+        # Clock the catch flop and the two synchronizer stages
+        caught = int(bool(catch or high))
+        past = [past[1], level]
+        level, stage = stage, caught
+        catch = int(caught and not (not high and past[1]))
+        if level != past[1]:
+            changes.append((cycle + 1, "fault_on" if level else "fault_off"))
+    return changes
 
 
 class TxSystem:
@@ -976,6 +1028,7 @@ class TxSystem:
         self.cycle = 0
         self.actions = []
         self.writes = {}
+        self.fault_pulses = {}
 
     # Drive reset and fault
     def reset(self, position, first, release):
@@ -994,10 +1047,16 @@ class TxSystem:
         model = self.models[position]
         model._clamp_outputs(rise)
         model.clear_from = rise
-        heapq.heappush(self.actions, (rise + 2, 1, "fault_on", position))
-        if fall is not None:
-            heapq.heappush(self.actions, (fall + 2, 1, "fault_off", position))
-            heapq.heappush(self.actions, (fall + 4, 1, "clear_off", position))
+
+        # Replan the level and the clear of this input from every pulse so far
+        pulses = self.fault_pulses.setdefault(position, [])
+        pulses.append((rise, fall))
+        self.actions = [action for action in self.actions
+                        if not (action[3] == position and action[2] != "leave")]
+        heapq.heapify(self.actions)
+        for cycle, kind in fault_timeline(pulses):
+            if cycle >= rise:
+                heapq.heappush(self.actions, (cycle, 1, kind, position))
 
     # Run APB accesses
     def access(self, position, setup, addr, write, data=0, strb=0xF):
@@ -1056,10 +1115,14 @@ class TxSystem:
             self._cycle(cycle)
         self.cycle = max(self.cycle, end)
 
-    def _cycle(self, cycle):
+        # Take the reset and fault changes of cycle end now, so that a read in it sees them
+        self._apply_actions(end)
+
+    def _apply_actions(self, cycle):
         while self.actions and self.actions[0][0] <= cycle:
-            _, _, kind, position = heapq.heappop(self.actions)
+            when, _, kind, position = heapq.heappop(self.actions)
             model = self.models[position]
+            model._wake(when)
             if kind == "leave":
                 model.leave_reset(cycle)
             elif kind == "fault_on":
@@ -1068,6 +1131,9 @@ class TxSystem:
                 model.fault_sync = 0
             elif kind == "clear_off":
                 model.clear_from = None
+
+    def _cycle(self, cycle):
+        self._apply_actions(cycle)
         inputs = [self._inputs(p) for p in range(len(self.models))]
         changed = False
         for position, model in enumerate(self.models):

@@ -348,3 +348,122 @@ def test_clear_on_armed_slave_meeting_the_first_prepare_word_halts_for_sync():
         assert slave.halts == [(prepare + max(reach, 1), expected)], reach
         assert all(model.halts for model in system.models), reach
         assert not any(model.starts for model in system.models), reach
+
+
+def test_busy_halt_clamps_the_run_of_the_earlier_event():
+    system, buses, host = four()
+    host.waveform(2, "pulse", f_mhz=5.0, cycles=2)
+    event = host.event(geom="linear", pitch_mm=0.3, elements=256, c_mps=1540.0, mode="plane",
+                       steer_deg=0.0, waveform=2, repeat=3, index=0, last_in_frame=True,
+                       pri=1000)
+
+    # Give instance 2 a 1,200-clock waveform and a PRI of 3,000 for the same event
+    for run, word in enumerate([1 << 10 | 1023, 2 << 10 | 175, 3 << 10]):
+        assert buses[2].write(rm.table_address("WAVE", run, bank=2), word)
+    for word, value in enumerate(km.pack_descriptor(**dict(event.fields, pri=3000))):
+        assert buses[2].write(rm.table_address("DESC", word), value)
+    assert buses[2].write(rm.address("COMMIT"), rm.pack("COMMIT", index=0, page=0))
+    host.run(frames=1)
+    system.run_until(system.cycle + 6000)
+
+    second = system.models[0].starts[1].cycle
+    slave = system.models[2]
+    assert slave.halts == [(second - 2, "busy")]
+    assert all(model.halts == [(second, "halt_in")] for model in system.models if model is not slave)
+    driving = [i for i, segments in enumerate(slave.segments)
+               if any(start <= second < end for start, end, _ in segments)]
+    assert driving
+    for model in system.models:
+        for segments in model.segments:
+            assert all(end <= second + 1 for _, end, _ in segments)
+        assert model.trace("tx_active")[-1][1] == 0
+        assert model.trace("tx_active")[-1][0] <= second + 1
+
+
+def test_on_time_flag_reads_one_cycle_after_the_first_clamped_clock():
+    system, model, bus, host = single()
+    host.waveform(0, "pulse", f_mhz=5.0, cycles=2)
+    host.event(**PROBE, mode="plane", steer_deg=0.0, pri=3000, index=0, last_in_frame=True)
+    host.run(frames=1, irq_mask=1 << km.FLAG["on_time"], on_time=25)
+    while not model.starts:
+        system.run_until(system.cycle + 1)
+    first = min(changes[1][0] for changes in model.element_changes() if len(changes) > 1)
+    clamped = first + 25
+    assert all(changes[2] == (changes[1][0] + 25, km.LEVEL_CLAMP)
+               for changes in model.element_changes() if len(changes) > 1)
+    bus.until(clamped - 1)
+    assert read(bus, "FLAGS") >> km.FLAG["on_time"] & 1 == 0
+    system.run_until(clamped + 10)
+    rises = [cycle for cycle, value in model.trace("irq") if value]
+    assert rises[0] == clamped + 2
+
+
+def test_on_time_flag_stays_clear_when_a_halt_clamps_first():
+    system, model, bus, host = single()
+    host.waveform(0, "pulse", f_mhz=5.0, cycles=2)
+    host.event(**PROBE, mode="plane", steer_deg=0.0, pri=3000, index=0, last_in_frame=True)
+    host.run(frames=0, on_time=25)
+    while not model.starts:
+        system.run_until(system.cycle + 1)
+    first = min(changes[1][0] for changes in model.element_changes() if len(changes) > 1)
+    bus.until(first - 4)
+    assert bus.write(rm.address("CMD"), 1)
+    system.run_until(first + 400)
+    assert model.halts[0][1] == "abort"
+    assert model.flags >> km.FLAG["on_time"] & 1 == 0
+
+
+def test_halt_lets_a_computation_in_progress_count_its_saturations():
+    system, model, bus, host = single(ready_delay=90)
+    for word, value in enumerate(km.pack_descriptor(mode=1, pri=3000, t_ref=0xFFFFFFFF)):
+        assert bus.write(rm.table_address("DESC", word), value)
+    assert bus.write(rm.address("COMMIT"), rm.pack("COMMIT", index=0, page=0))
+    assert bus.write(rm.address("CTRL"), 1)
+    while model.prepared is None:
+        system.run_until(system.cycle + 1)
+    fetch = model.prepared.fetch
+    bus.until(fetch + 3)
+    assert bus.write(rm.address("CMD"), 1)
+    w = bus.cycle - 1
+    system.run_until(w + 2)
+    assert model.halts == [(w + 1, "abort")]
+    assert model.saturated == 0
+    system.run_until(fetch + 300)
+    assert model.saturated == 64
+    assert model.flags >> km.FLAG["saturate"] & 1
+
+
+def test_hv_fault_level_and_clear_follow_the_edge_rules():
+    rise = 100
+    # Low again at e_3: level high for exactly 3 cycles, clear released at e_7
+    assert km.fault_timeline([(rise, rise + 2)]) == [
+        (rise + 2, "fault_on"), (rise + 5, "fault_off"), (rise + 7, "clear_off")]
+
+    # A pulse that ends before e_2 still holds the level to e_5
+    assert km.fault_timeline([(rise, rise + 1)]) == [
+        (rise + 2, "fault_on"), (rise + 5, "fault_off"), (rise + 7, "clear_off")]
+
+    # Long pulse: falls at f + 2, clear released at f + 4
+    fall = rise + 40
+    assert km.fault_timeline([(rise, fall)]) == [
+        (rise + 2, "fault_on"), (fall + 3, "fault_off"), (fall + 5, "clear_off")]
+
+    # A pulse rising while the level is high keeps it high to its own f + 2
+    assert km.fault_timeline([(rise, fall), (fall + 1, fall + 2)]) == [
+        (rise + 2, "fault_on"), (fall + 5, "fault_off"), (fall + 7, "clear_off")]
+
+    # Read STATUS.fault in the last cycle of the level and the first after it
+    for setup, level in ((fall + 1, 1), (fall + 2, 0)):
+        system, model, bus, host = single()
+        bus.until(rise)
+        system.hv_fault(0, rise, fall)
+        bus.until(setup)
+        assert rm.unpack("STATUS", read(bus, "STATUS"))["fault"] == level
+
+
+def test_overlapping_runs_read_in_time_order_with_the_later_event_on_top():
+    model = km.TxModel()
+    model.segments[0] = [(100, 300, km.LEVEL_POS), (250, 260, km.LEVEL_NEG)]
+    assert model.element_changes()[0] == [(0, 0), (100, 1), (250, 2), (260, 1), (300, 0)]
+    model._clamp_outputs(255)
+    assert model.element_changes()[0] == [(0, 0), (100, 1), (250, 2), (255, 0)]
