@@ -165,6 +165,16 @@ REGISTERS = {
             {'name': 'page', 'lsb': 8, 'width': 1, 'reset': 0, 'min': None, 'max': None},
         ],
     },
+    'VERSION': {
+        'offset': 0x038,
+        'access': 'RO',
+        'count': 1,
+        'stride': 0x0,
+        'fields': [
+            {'name': 'minor', 'lsb': 0, 'width': 8, 'reset': 0, 'min': None, 'max': None},
+            {'name': 'major', 'lsb': 8, 'width': 8, 'reset': 1, 'min': None, 'max': None},
+        ],
+    },
     'WAVE_LEN': {
         'offset': 0x040,
         'access': 'RO',

@@ -62,6 +62,7 @@ module kdb_tx_regs
   localparam logic [APB_AW-1:0] ADDR_ON_TIME = 12'h02C;
   localparam logic [APB_AW-1:0] ADDR_COMMIT = 12'h030;
   localparam logic [APB_AW-1:0] ADDR_READBACK = 12'h034;
+  localparam logic [APB_AW-1:0] ADDR_VERSION = 12'h038;
   localparam logic [APB_AW-1:0] ADDR_WAVE_LEN = 12'h040;
   localparam logic [APB_AW-1:0] ADDR_EVENTS = 12'h060;
   localparam logic [APB_AW-1:0] ADDR_FRAMES_STARTED = 12'h064;
@@ -76,6 +77,8 @@ module kdb_tx_regs
 
   // Define identity and limits
   localparam logic [APB_DW-1:0] BLOCK_ID = 32'h4B44_5458;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
   localparam logic [ON_TIME_W-1:0] ON_TIME_RESET = '1;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
@@ -89,6 +92,7 @@ module kdb_tx_regs
   typedef enum logic [4:0] {
     SEL_ID,
     SEL_CONFIG,
+    SEL_VERSION,
     SEL_CTRL,
     SEL_CMD,
     SEL_STATUS,
@@ -157,6 +161,7 @@ module kdb_tx_regs
       case (addr)
         ADDR_ID:         result.sel = SEL_ID;
         ADDR_CONFIG:     result.sel = SEL_CONFIG;
+        ADDR_VERSION:    result.sel = SEL_VERSION;
         ADDR_STATUS:     result.sel = SEL_STATUS;
         ADDR_HALT_EVENT: result.sel = SEL_HALT_EVENT;
         ADDR_EVENTS: begin
@@ -274,6 +279,7 @@ module kdb_tx_regs
         read_value[13:12] = position;
         read_value[14]    = sync_master;
       end
+      SEL_VERSION:     read_value[15:0] = {VERSION_MAJOR, VERSION_MINOR};
       SEL_CTRL:        read_value[0] = run_q;
       SEL_STATUS: begin
         read_value[0] = status_i.running;

@@ -26,6 +26,8 @@ PREPARE_DELAY = 2
 HALT_CLAMP = 3
 RANGE_LATENCY = 2
 HALT_IN_CLAMP = 1
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
 
 LEVEL_CLAMP, LEVEL_POS, LEVEL_NEG, LEVEL_END = 0, 1, 2, 3
 SYNC_NONE, SYNC_PREPARE, SYNC_START, SYNC_STOP = 0, 1, 2, 3
@@ -451,6 +453,7 @@ class TxModel:
         values = {
             "ID": rm.REGISTERS["ID"]["fields"][0]["reset"],
             "CONFIG": ELEMENTS | self.position << 12 | int(self.master) << 14,
+            "VERSION": VERSION_MAJOR << 8 | VERSION_MINOR,
             "CTRL": self.ctrl_run,
             "STATUS": self.status_word(),
             "FLAGS": self.flags,

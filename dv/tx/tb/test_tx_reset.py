@@ -9,6 +9,7 @@ from kdb_tx_host import TxHost
 
 PROBE = dict(geom="phased", pitch_mm=0.25, elements=64, c_mps=1500.0)
 WATCHDOG_POLLS = 200
+VERSION_1_0 = 0x0000_0100
 
 
 def load(host):
@@ -54,7 +55,8 @@ async def reset_mid_traffic_then_first_cycle_access(dut):
     await Timer(1000, unit="ps")
     read_id = cocotb.start_soon(env.read(rm.address("ID")))
     await read_id
-    say(f"ID read after the release in cycle {release}")
+    version = await env.read(rm.address("VERSION"))
+    say(f"ID and VERSION read after the release in cycle {release}, VERSION 0x{version:08x}")
     await ClockCycles(dut.clk, 4)
 
     # Reload the cleared tables and replay the kept descriptors
@@ -94,6 +96,12 @@ async def reset_mid_traffic_then_first_cycle_access(dut):
         problems.append(f"ID read set up in cycle {access.setup}: expected done in "
                         f"{out_of_reset + 2} with 0x4b445458, seen done in {access.done} with "
                         f"0x{access.rdata:08x}, pslverr {int(access.error)}")
+    version_read = next((a for a in log.accesses if a.setup > out_of_reset), None)
+    if version_read is None or version_read.addr != rm.address("VERSION"):
+        problems.append("no VERSION read followed the ID read")
+    elif (version_read.rdata, version_read.error) != (VERSION_1_0, False):
+        problems.append(f"VERSION read 0x{version_read.rdata:08x}, pslverr {int(version_read.error)}, "
+                        f"expected 0x{VERSION_1_0:08x} (major 1, minor 0)")
     halt_drop = [c for c, v in log.trace("halt_out") if v == 0 and c > release]
     if not halt_drop or halt_drop[0] != out_of_reset + 1:
         problems.append(f"halt_out fell in cycle {halt_drop[:1]}, expected {out_of_reset + 1}")

@@ -28,10 +28,18 @@ def test_reset_values_of_every_register():
             assert value == expected, name
 
 
+def test_version_reads_one_zero():
+    _, _, bus, _ = single()
+    value = read(bus, "VERSION")
+    assert (value >> 8 & 0xFF, value & 0xFF) == (1, 0)
+    assert not bus.write(rm.address("VERSION"), 0x0200)
+    assert read(bus, "VERSION") == 0x0100
+
+
 def test_failed_accesses_change_nothing():
     _, _, bus, _ = single()
     assert not bus.write(rm.address("ID"), 1)
-    assert not bus.write(0x038, 1)
+    assert not bus.write(0x070, 1)
     assert not bus.write(0x402, 1)
     assert not bus.write(0x40C, 1)
     assert not bus.write(rm.address("FRAMES"), 5, strb=0x7)

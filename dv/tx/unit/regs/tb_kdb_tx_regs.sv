@@ -16,12 +16,13 @@ module tb_kdb_tx_regs;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int TRACE = 256;
   localparam logic [1:0] POSITION = 2'd2;
+  localparam logic [31:0] VERSION_1_0 = 32'h0000_0100;
   localparam int UNMAPPED_COUNT = 20;
   localparam logic [11:0] UNMAPPED[UNMAPPED_COUNT] = '{
       12'h001,
       12'h002,
       12'h003,
-      12'h038,
+      12'h070,
       12'h03C,
       12'h050,
       12'h05C,
@@ -482,6 +483,11 @@ module tb_kdb_tx_regs;
     apb(1'b0, A_ID, '0, data, error);
     check(setup_cycle == start, "setup phase not in the first cycle after reset");
     check(!error && data == REG_RESET[0], $sformatf("ID read %08x right after reset", data));
+    reset_dut();
+    start = cycle;
+    apb(1'b0, A_VERSION, '0, data, error);
+    check(setup_cycle == start, "VERSION setup phase not in the first cycle after reset");
+    check(!error && data == VERSION_1_0, $sformatf("VERSION read %08x right after reset", data));
     reset_dut();
     start = cycle;
     write_reg(A_FRAMES, 32'h0000_1234);
