@@ -5,11 +5,17 @@ set -eu
 golden_kind=rtl
 boxes=()
 control_rule=on
+wrapper=
+reset=on
+macros="fakeram7_128x64 fakeram7_2048x39"
 while [ $# -gt 0 ]; do
   case $1 in
     --netlist) golden_kind=netlist; shift ;;
     --box) boxes+=("$2"); shift 2 ;;
     --no-control-rule) control_rule=off; shift ;;
+    --wrapper) wrapper=$2; shift 2 ;;
+    --no-reset) reset=off; shift ;;
+    --macros) macros=${2//,/ }; shift 2 ;;
     *) break ;;
   esac
 done
@@ -26,13 +32,31 @@ for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib; do
   libs+=("$lib_dir/asap7sc7p5t_$group")
 done
-libs+=("$lib_dir/fakeram7_128x64.lib" "$lib_dir/fakeram7_2048x39.lib")
+for macro in $macros; do
+  libs+=("$lib_dir/$macro.lib")
+done
 
 # Inputs one folder below the working folder, which is never a link
 rm -rf "$out"
 mkdir -p "$out/in"
 out=$(realpath "$out")
 cp "$netlist" "$out/in/net.v"
+
+# Wrap the netlist's module as the RTL wrapper does, one instance u_core with
+# the same ports, so both sides carry the same register names
+if [ -n "$wrapper" ]; then
+  declarations=$(awk -v name="$top" '$1 == "module" {inside = ($2 == name || index($2, name "(") == 1)}
+    inside && ($1 == "input" || $1 == "output") {print}' "$out/in/net.v")
+  [ -n "$declarations" ] || { echo "equivalence: no module $top in the netlist"; echo "0 passed, 1 failed"; exit 1; }
+  ports=$(printf '%s\n' "$declarations" | awk '{gsub(";", ""); print $NF}')
+  {
+    echo "module $wrapper($(printf '%s\n' "$ports" | paste -sd, | sed 's/,/, /g'));"
+    printf '%s\n' "$declarations"
+    echo "  $top u_core ($(printf '%s\n' "$ports" | awk '{printf "%s.%s(%s)", (NR > 1 ? ", " : ""), $1, $1}'));"
+    echo "endmodule"
+  } >> "$out/in/net.v"
+  top=$wrapper
+fi
 
 # Drop the modules that stay boxes from the netlist, so both sides compare them at their pins
 box_args=()
@@ -77,8 +101,10 @@ fi
     echo "mode: replace"
     echo "golden_x: free"
     echo "coarse_cells: true"
-    echo "reset: {rst_n: 0}"
-    echo "reset_cycles: 4"
+    if [ "$reset" = on ]; then
+      echo "reset: {rst_n: 0}"
+      echo "reset_cycles: 4"
+    fi
   else
     echo "registers: paired"
   fi

@@ -52,14 +52,25 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(PNR_EXE) RUN_RECORD=1
 # Equivalence of a mutated unit with the product RTL: $(call equiv_mutant,TOP,GOLDEN_LIST,MUTANT_LIST,OUTDIR,BUDGET_S)
 equiv_mutant = tools/mutant_equiv.sh $(1) $(2) $(3) $(4) $(5)
 
-# Equivalence of two netlists, register by register: $(call equiv_netlists,TOP,GOLDEN,NETLIST,OUTDIR)
-equiv_netlists = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --netlist $(1) $(2) $(3) $(4)
+# Equivalence of two netlists, register by register: $(call equiv_netlists,TOP,GOLDEN,NETLIST,OUTDIR[,MACROS])
+# MACROS names the fakeram Liberty files to read, the slice's two by default.
+equiv_netlists = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh $(if $(5),--macros $(5)) --netlist $(1) $(2) $(3) $(4)
 
 # Equivalence of one kept module of a hierarchical netlist with its RTL: $(call equiv_module,MODULE,FILELIST,NETLIST,OUTDIR)
 equiv_module = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh $(1) $(2) $(3) $(4)
 
 # Equivalence of the top with the kept modules as boxes on both sides: $(call equiv_glue,TOP,FILELIST,NETLIST,OUTDIR,MODULES)
 equiv_glue = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --no-control-rule $(addprefix --box ,$(5)) $(1) $(2) $(3) $(4)
+
+# Equivalence of one kept module without reset, such as a pipelined arithmetic core, through a
+# wrapper that fixes its parameters and holds it as u_core with the same ports:
+# $(call equiv_core,MODULE,FILELIST,NETLIST,OUTDIR,WRAPPER,MACROS)
+equiv_core = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --no-reset --macros $(6) --wrapper $(5) \
+	$(1) $(2) $(3) $(4)
+
+# Equivalence of the top with the kept modules as boxes on both sides, with the control rule:
+# $(call equiv_boxed,TOP,FILELIST,NETLIST,OUTDIR,MODULES,MACROS)
+equiv_boxed = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --macros $(6) $(addprefix --box ,$(5)) $(1) $(2) $(3) $(4)
 
 # Result line of an equivalence log under a label, and the count of proofs among such lines:
 # $(call equiv_result,LOG,LABEL), $(call equiv_proved,RESULTS)
