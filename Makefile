@@ -45,7 +45,7 @@ LONG_TESTS :=
 include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk dv/tx/unit/*/unit.mk dv/tx/tx.mk)
 TEST_TARGETS := $(UNIT_TESTS) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_TESTS),test-top))
 
-.PHONY: help lint test test-long elab synth synth-tx pnr coverage mutants mutants-ci mutants-draw \
+.PHONY: help lint test test-long elab synth synth-tx pnr pnr-equiv coverage mutants mutants-ci mutants-draw \
   mutants-tx mutants-tx-ci mutants-tx-draw ci-tools versions clean
 
 help:
@@ -138,21 +138,29 @@ synth-tx:
 	@$(SYNTH_SUMMARY) $(BUILD)/synth_tx kdb_tx | tee $(BUILD)/synth_tx/summary.txt
 
 # Place and route the layout slice, check sign-off and prove the routed netlist
-# The proof is a chain: each unit wrapper against its RTL, the slice with the
-# units as boxes, then the hierarchical netlist against the flat one and the
-# flat one against the routed one, register by register.
+# The proof is a chain: each kept module of the hierarchical netlist against
+# the same module of the elaborated RTL, with the kept modules below it as
+# boxes, then the slice with its units as boxes, then the hierarchical netlist
+# against the flat one and the flat one against the routed one, register by
+# register.
 PNR_SYNTH := $(BUILD)/pnr/synth/kdb_slice_layout.v
 PNR_FINAL := $(BUILD)/pnr/flow/results/asap7/kdb_slice_layout/base/6_final.v
 PNR_HIER := $(call synth_hier,kdb_slice_layout,$(BUILD)/pnr/synth)
 PNR_EQUIV := $(BUILD)/pnr/equiv
-# The unit proofs run four at a time, each on two threads and in up to 2 GB
-EQUIV_JOBS ?= 4
-LAYOUT_UNITS := $(addprefix kdb_layout_,control ctx_setup delay_gen sample_buf interp_apod beam_sum coherence baseband)
+PNR_REF := $(PNR_EQUIV)/ref
+# The module proofs run three at a time, each on two threads
+EQUIV_JOBS ?= 3
+# Units of kdb_slice, and the arithmetic cores inside them that are proved on their own
+LAYOUT_UNITS := kdb_regs kdb_line_seq kdb_ctx_setup kdb_delay_gen kdb_sample_buf kdb_interp_apod \
+  kdb_beam_sum kdb_coherence kdb_baseband
+LAYOUT_CORES := kdb_setup_mul kdb_isqrt kdb_delay_engine kdb_split_mul kdb_rsqrt kdb_coh_weight \
+  kdb_nco_mixer kdb_cic kdb_fir kdb_out_fifo
+LAYOUT_KEPT := $(LAYOUT_UNITS) $(LAYOUT_CORES)
 
 pnr:
 	@rm -rf $(BUILD)/pnr; mkdir -p $(BUILD)/pnr/synth
 	@echo "synthesizing kdb_slice_layout"
-	@start=$$SECONDS; $(call synth_run,kdb_slice_layout,$(LAYOUT_F),$(SDC),$(BUILD)/pnr/synth,$(LAYOUT_UNITS)) > $(BUILD)/pnr/synth.log 2>&1 \
+	@start=$$SECONDS; $(call synth_run,kdb_slice_layout,$(LAYOUT_F),$(SDC),$(BUILD)/pnr/synth,$(LAYOUT_KEPT)) > $(BUILD)/pnr/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/pnr/synth.log; echo "0 passed, 1 failed"; exit 1; }; \
 	echo "synthesis $$((SECONDS - start))" > $(BUILD)/pnr/times.txt
 	@$(SYNTH_SUMMARY) $(BUILD)/pnr/synth kdb_slice_layout | grep -v 'passed, ' || true
@@ -163,20 +171,28 @@ pnr:
 	  SDC_FILE=$(CURDIR)/$(SDC) $(PNR_FLOW_VARS) > $(BUILD)/pnr/flow.log 2>&1 \
 	  || { tail -n 30 $(BUILD)/pnr/flow.log; echo "0 passed, 1 failed"; exit 1; }; \
 	echo "layout flow $$((SECONDS - start))" >> $(BUILD)/pnr/times.txt
-	@echo "equivalence chain, logs in $(PNR_EQUIV)"; mkdir -p $(PNR_EQUIV); rm -f $(PNR_EQUIV)/results.txt; \
-	printf '%s\n' $(LAYOUT_UNITS) | xargs -P $(EQUIV_JOBS) -I UNIT sh -c \
-	  '$(call equiv_module,UNIT,$(LAYOUT_F),$(PNR_HIER),$(PNR_EQUIV)/UNIT) > $(PNR_EQUIV)/UNIT.log 2>&1' || true; \
-	for unit in $(LAYOUT_UNITS); do \
-	  $(call equiv_result,$(PNR_EQUIV)/$$unit.log,unit $$unit against its RTL) | tee -a $(PNR_EQUIV)/results.txt; \
-	done; \
-	$(call equiv_glue,kdb_slice_layout,$(LAYOUT_F),$(PNR_HIER),$(PNR_EQUIV)/glue,$(LAYOUT_UNITS)) > $(PNR_EQUIV)/glue.log 2>&1; \
-	$(call equiv_result,$(PNR_EQUIV)/glue.log,slice with the units as boxes against its RTL) | tee -a $(PNR_EQUIV)/results.txt; \
+	@status=0; $(MAKE) --no-print-directory pnr-equiv || status=1; \
+	echo "sign-off checks"; python3 syn/pnr_check.py $(BUILD)/pnr kdb_slice_layout | tee $(BUILD)/pnr/check.log || status=1; \
+	exit $$status
+
+# Equivalence chain of the last layout run, also on its own
+pnr-equiv:
+	@echo "equivalence chain, logs in $(PNR_EQUIV)"; rm -rf $(PNR_EQUIV); mkdir -p $(PNR_EQUIV)
+	@$(call equiv_plan,kdb_slice_layout,$(LAYOUT_F),$(PNR_REF),$(LAYOUT_KEPT)) > $(PNR_EQUIV)/steps.txt \
+	  || { cat $(PNR_EQUIV)/steps.txt; exit 1; }
+	@start=$$SECONDS; xargs -P $(EQUIV_JOBS) -L 1 sh -c 'module=$$1; shift; \
+	  $(call equiv_module,"$$@" $$module,$(PNR_REF)/kdb_slice_layout.f,$(PNR_HIER),$(PNR_EQUIV)/$$module) \
+	  > $(PNR_EQUIV)/$$module.log 2>&1' _ < $(PNR_EQUIV)/steps.txt || true; \
+	while read -r module options; do \
+	  $(call equiv_result,$(PNR_EQUIV)/$$module.log,$$module with its kept modules as boxes against its RTL) \
+	    | tee -a $(PNR_EQUIV)/results.txt; \
+	done < $(PNR_EQUIV)/steps.txt; \
 	$(call equiv_netlists,kdb_slice_layout,$(PNR_SYNTH),$(PNR_HIER),$(PNR_EQUIV)/hier) > $(PNR_EQUIV)/hier.log 2>&1; \
 	$(call equiv_result,$(PNR_EQUIV)/hier.log,hierarchical netlist against the flat one) | tee -a $(PNR_EQUIV)/results.txt; \
 	$(call equiv_netlists,kdb_slice_layout,$(PNR_SYNTH),$(PNR_FINAL),$(PNR_EQUIV)/routed) > $(PNR_EQUIV)/routed.log 2>&1; \
-	$(call equiv_result,$(PNR_EQUIV)/routed.log,routed netlist against the flat one) | tee -a $(PNR_EQUIV)/results.txt
-	@echo "sign-off checks"; python3 syn/pnr_check.py $(BUILD)/pnr kdb_slice_layout | tee $(BUILD)/pnr/check.log
-	@steps=$(words $(LAYOUT_UNITS) glue hier routed); passed=$$($(call equiv_proved,$(PNR_EQUIV)/results.txt)); \
+	$(call equiv_result,$(PNR_EQUIV)/routed.log,routed netlist against the flat one) | tee -a $(PNR_EQUIV)/results.txt; \
+	echo "equivalence chain $$((SECONDS - start))" >> $(BUILD)/pnr/times.txt
+	@steps=$$(( $$(wc -l < $(PNR_EQUIV)/steps.txt) + 2 )); passed=$$($(call equiv_proved,$(PNR_EQUIV)/results.txt)); \
 	echo "equivalence: $$passed passed, $$((steps - passed)) failed"; [ "$$passed" -eq "$$steps" ]
 
 # Line and branch coverage of the RTL from every Verilator run, and the cover points
