@@ -20,7 +20,8 @@ SDC := syn/kdb_slice.sdc
 # Transmit sequencer, a block of its own with its own package and file list
 TX_DIR := $(RTL_DIR)/tx
 TX_F := $(TX_DIR)/kdb_tx.f
-TX_SHIPPED := kdb_tx:$(TX_F)
+TX_LAYOUT_F := $(TX_DIR)/kdb_tx_layout.f
+TX_SHIPPED := kdb_tx:$(TX_F) kdb_tx_layout:$(TX_LAYOUT_F)
 TX_PACKAGES := $(TX_DIR)/kdb_tx_pkg.sv
 TX_MODULES := $(filter-out $(TX_PACKAGES),$(wildcard $(TX_DIR)/kdb_tx*.sv))
 TX_SDC := syn/kdb_tx.sdc
@@ -79,7 +80,7 @@ lint:
 	done; \
 	for file in $(TX_PACKAGES) $(TX_MODULES); do \
 	  name=$$(basename $$file); \
-	  $(call job,listed/$$name,grep -qx $$name $(TX_F),$(BUILD)/lint/list_$$name.log); \
+	  $(call job,listed/$$name,grep -qx $$name $(TX_F) $(TX_LAYOUT_F),$(BUILD)/lint/list_$$name.log); \
 	done; \
 	for build in $(TX_SHIPPED); do \
 	  top=$${build%%:*}; list=$${build#*:}; \
@@ -87,7 +88,7 @@ lint:
 	  $(call job,slang/$$top,$(SLANG_LINT) -F $$list --top $$top,$(BUILD)/lint/slang_$$top.log); \
 	  $(call job,verilator-macros/$$top,$(TX_VERILATOR_LINT) +define+KDB_MACROS $(MACRO_MODELS) -F $$list --top-module $$top,$(BUILD)/lint/verilator_$${top}_macros.log); \
 	done; \
-	for file in $(filter-out %/kdb_tx.sv,$(TX_MODULES)); do \
+	for file in $(filter-out %/kdb_tx.sv %/kdb_tx_layout.sv,$(TX_MODULES)); do \
 	  top=$$(basename $$file .sv); \
 	  $(call job,verilator/$$top,$(TX_VERILATOR_LINT) -y $(TX_DIR) -y $(RTL_DIR) $(TX_PACKAGES) $$file --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
 	  $(call job,slang/$$top,$(SLANG_LINT) -y $(TX_DIR) -y $(RTL_DIR) -Y .sv $(TX_PACKAGES) $$file --top $$top,$(BUILD)/lint/slang_$$top.log); \
@@ -116,7 +117,7 @@ elab:
 	  top=$${build%%:*}; list=$${build#*:}; \
 	  $(call job,$$top,$(call elab_check,$$top,-F $$list,$(BUILD)/elab),$(BUILD)/elab/$$top.log); \
 	done; \
-	for file in $(filter-out %/kdb_tx.sv,$(TX_MODULES)); do \
+	for file in $(filter-out %/kdb_tx.sv %/kdb_tx_layout.sv,$(TX_MODULES)); do \
 	  top=$$(basename $$file .sv); \
 	  $(call job,$$top,$(call elab_check,$$top,-y $(TX_DIR) -y $(RTL_DIR) $(TX_PACKAGES) $$file,$(BUILD)/elab/modules),$(BUILD)/elab/modules/$$top.log); \
 	done; } | $(RUN_CASES)

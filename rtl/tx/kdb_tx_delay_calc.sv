@@ -79,7 +79,7 @@ module kdb_tx_delay_calc
     end
   end
 
-  // Read elements 0 to 63, one per cycle
+  // Read every element, one per cycle
   logic              issuing_q;
   logic [ELEM_W-1:0] issue_index_q;
   logic              expect_q;
@@ -113,7 +113,7 @@ module kdb_tx_delay_calc
   logic                     in_aperture;
 
   assign elem_take    = elem_rsp_i.valid && expect_q;
-  assign global_index = {position, elem_rsp_i.index};
+  assign global_index = GLOBAL_ELEM_W'(position * ELEMENTS + elem_rsp_i.index);
   assign in_aperture  = global_index >= first_q && global_index <= last_q;
 
   // Form the differences or the plane-wave terms
@@ -321,8 +321,8 @@ module kdb_tx_delay_calc
   // Assertions use the reset in disable iff
   /* verilator lint_off SYNCASYNCNET */
   initial begin
-    assert (ELEMENTS == 2 ** ELEM_W)
-    else $error("kdb_tx_delay_calc reads exactly 2^ELEM_W elements");
+    assert (ELEMENTS <= 2 ** ELEM_W && ELEMENTS * CFG.instances <= 2 ** GLOBAL_ELEM_W)
+    else $error("kdb_tx_delay_calc element index too narrow for the configuration");
     assert (PATH_STAGE + ELEMENTS + 4 <= CALC_LIMIT - 2)
     else $error("kdb_tx_delay_calc pipeline too deep for the cycle budget");
     assert (TAU_FRAC >= TREF_FRAC && PATH_W + 2 <= TAU_W && TREF16_W < TAU_W)

@@ -21,6 +21,15 @@ package kdb_tx_pkg;
       instances: 4
   };
 
+  localparam kdb_tx_cfg_t KDB_TX_CFG_LAYOUT = '{
+      elements: 16,
+      pages: 2,
+      events: 256,
+      waveforms: 4,
+      runs: 64,
+      instances: 4
+  };
+
   // Indices
   localparam int ELEM_W = 6;
   localparam int GLOBAL_ELEM_W = 8;
