@@ -12,14 +12,22 @@ FORMAL_TIMEOUT ?= 150
 FORMAL_JOBS := \
 	desc_queue:prove desc_queue:cover \
 	out_fifo:stream out_fifo:writer out_fifo:cover \
-	line_seq:sets line_seq:order line_seq:cover
+	line_seq:sets line_seq:order line_seq:cover \
+	tx_clamp:prove tx_clamp:cover \
+	tx_seq:rules tx_seq:spacing tx_seq:cover \
+	tx_regs:prove tx_regs:cover
 
 # Simulator runs as unit:top:sources
 FORMAL_PKG := $(RTL_DIR)/kdb_pkg.sv
+TX_FORMAL_PKG := $(RTL_DIR)/tx/kdb_tx_pkg.sv
+TX_FORMAL_FIRE := $(RTL_DIR)/tx/kdb_tx_fire_channel.sv,$(RTL_DIR)/tx/kdb_tx_fire.sv
 FORMAL_SVA := \
 	desc_queue:tb_kdb_desc_queue_sva:$(RTL_DIR)/kdb_desc_queue.sv \
 	out_fifo:tb_kdb_out_fifo_sva:$(RTL_DIR)/kdb_ram_sp.sv,$(RTL_DIR)/kdb_out_fifo.sv \
-	line_seq:tb_kdb_line_seq_sva:$(RTL_DIR)/kdb_desc_queue.sv,$(RTL_DIR)/kdb_line_seq.sv
+	line_seq:tb_kdb_line_seq_sva:$(RTL_DIR)/kdb_desc_queue.sv,$(RTL_DIR)/kdb_line_seq.sv \
+	tx_clamp:tb_kdb_tx_clamp_sva:$(TX_FORMAL_PKG),$(RTL_DIR)/kdb_rst_sync.sv,$(RTL_DIR)/tx/kdb_tx_fault_sync.sv,$(TX_FORMAL_FIRE) \
+	tx_seq:tb_kdb_tx_seq_sva:$(TX_FORMAL_PKG),$(RTL_DIR)/tx/kdb_tx_sequencer.sv \
+	tx_regs:tb_kdb_tx_regs_sva:$(TX_FORMAL_PKG),$(RTL_DIR)/tx/kdb_tx_event_ram.sv,$(RTL_DIR)/tx/kdb_tx_tables.sv,$(RTL_DIR)/tx/kdb_tx_regs.sv
 FORMAL_SEEDS ?= 1 2 3
 
 # Parallel case runner, one job per core unless the project Makefile sets it
