@@ -26,6 +26,7 @@ PREPARE_DELAY = 2
 HALT_CLAMP = 3
 RANGE_LATENCY = 2
 HALT_IN_CLAMP = 1
+RESET_STAGES = 2
 VERSION_MAJOR = 1
 VERSION_MINOR = 0
 
@@ -984,21 +985,37 @@ def _merge(changes):
     return merged
 
 
-def fault_timeline(pulses):
+def fault_timeline(pulses, resets=()):
     """(cycle, kind) changes of the synchronized level and the clear.
 
     A pulse (rise, fall) is high in the cycles rise to fall - 1 as sampled at
-    the rising edge that closes each one, and fall None holds it high.
+    the rising edge that closes each one, and fall None holds it high. A reset
+    (low, high) holds rst_n low in the cycles low to high - 1, and high None
+    holds it low. rst_n gates the input and clears the catch flop, the level
+    and the release chain at once, so a pulse that ends in reset leaves no
+    trace, and one still high when rst_n rises counts from that cycle.
     """
     first = min(rise for rise, _ in pulses)
-    last = max(rise if fall is None else fall for rise, fall in pulses) + 8
+    ends = [rise if fall is None else fall for rise, fall in pulses]
+    ends += [high for low, high in resets if high is not None and high >= first]
+    last = max(ends) + 8
     catch = stage = level = 0
     past = [0, 0]
+    release_hold = 0
     clear_before = 1
     changes = []
     for cycle in range(first, last):
+        if any(low <= cycle and (high is None or cycle < high) for low, high in resets):
+            if level:
+                changes.append((cycle, "fault_off"))
+            catch = stage = level = 0
+            past = [0, 0]
+            release_hold = 2
+            clear_before = 1
+            continue
         high = any(rise <= cycle and (fall is None or cycle < fall) for rise, fall in pulses)
-        clear = int(bool(high or catch or stage or level or any(past)))
+        clear = int(bool(high or catch or stage or level or any(past) or release_hold))
+        release_hold = max(release_hold - 1, 0)
         if clear_before and not clear:
             changes.append((cycle, "clear_off"))
         clear_before = clear
@@ -1032,6 +1049,7 @@ class TxSystem:
         self.actions = []
         self.writes = {}
         self.fault_pulses = {}
+        self.resets = {}
 
     # Drive reset and fault
     def reset(self, position, first, release):
@@ -1044,6 +1062,11 @@ class TxSystem:
             model._wake(first)
         heapq.heappush(self.actions, (release, 0, "leave", position))
 
+        # Replan the fault input, which reset gates and clears
+        high = None if release >= 1 << 59 else release - RESET_STAGES
+        self.resets.setdefault(position, []).append((first, high))
+        self._plan_fault(position, first)
+
     def hv_fault(self, position, rise, fall=None):
         """hv_fault high from cycle rise, low again from cycle fall."""
         self.run_until(rise)
@@ -1052,13 +1075,18 @@ class TxSystem:
         model.clear_from = rise
 
         # Replan the level and the clear of this input from every pulse so far
-        pulses = self.fault_pulses.setdefault(position, [])
-        pulses.append((rise, fall))
+        self.fault_pulses.setdefault(position, []).append((rise, fall))
+        self._plan_fault(position, rise)
+
+    def _plan_fault(self, position, since):
+        pulses = self.fault_pulses.get(position)
+        if not pulses:
+            return
         self.actions = [action for action in self.actions
                         if not (action[3] == position and action[2] != "leave")]
         heapq.heapify(self.actions)
-        for cycle, kind in fault_timeline(pulses):
-            if cycle >= rise:
+        for cycle, kind in fault_timeline(pulses, self.resets.get(position, [])):
+            if cycle >= since:
                 heapq.heappush(self.actions, (cycle, 1, kind, position))
 
     # Run APB accesses

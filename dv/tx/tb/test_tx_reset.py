@@ -112,3 +112,100 @@ async def reset_mid_traffic_then_first_cycle_access(dut):
     report(say, "ports against the model", differences)
     report(say, "reset", problems)
     assert not problems and not differences
+
+
+async def after_edge(dut, delay_ps=100):
+    await RisingEdge(dut.clk)
+    await Timer(delay_ps, unit="ps")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def fault_pulse_ending_in_reset_and_fault_high_at_release(dut):
+    """hv_fault ends while rst_n is low, then hv_fault is already high as rst_n rises."""
+    say = dut._log.info
+    env = TxEnv(dut)
+    await env.start()
+    fault_bit = 1 << rm.field("STATUS", "fault")["lsb"]
+    flag_bit = 1 << rm.field("FLAGS", "hv_fault")["lsb"]
+    problems = []
+
+    # Case 1: a pulse that rises before the reset and ends while rst_n is low
+    await after_edge(dut)
+    dut.hv_fault.value = 1
+    pulse_rise = env.cycle()
+    await after_edge(dut)
+    dut.rst_n.value = 0
+    reset_low = env.cycle()
+    await Timer(700, unit="ps")
+    dut.hv_fault.value = 0
+    await env.release()
+    say(f"pulse from cycle {pulse_rise}, rst_n low from cycle {reset_low}, pulse ended in reset, "
+        f"released in cycle {env.cycle()}")
+    status = await env.read(rm.address("STATUS"))
+    flags = await env.read(rm.address("FLAGS"))
+    if status & fault_bit or flags & flag_bit:
+        problems.append(f"a pulse that ended in reset left STATUS 0x{status:08x}, FLAGS 0x{flags:08x}")
+
+    # Case 2: hv_fault high through the reset, low again one cycle after rst_n rises
+    # The level then still runs its three cycles from the release, so a read set up
+    # in the first cycle out of reset sees it.
+    await after_edge(dut)
+    dut.rst_n.value = 0
+    await after_edge(dut)
+    dut.hv_fault.value = 1
+    await ClockCycles(dut.clk, 4)
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    release = env.cycle()
+    await after_edge(dut, 1000)
+    dut.hv_fault.value = 0
+    fall = env.cycle()
+    status_high = await env.read(rm.address("STATUS"))
+    say(f"hv_fault high through the release in cycle {release}, low from cycle {fall}")
+    await ClockCycles(dut.clk, 10)
+
+    # Hold hv_fault high across a third release, for a refused CTRL.run write
+    await after_edge(dut)
+    dut.rst_n.value = 0
+    await after_edge(dut)
+    dut.hv_fault.value = 1
+    await env.release()
+    await env.write(rm.address("CTRL"), 1, error_expected=True)
+    ctrl = await env.read(rm.address("CTRL"))
+    await after_edge(dut)
+    dut.hv_fault.value = 0
+    await ClockCycles(dut.clk, 10)
+    flags_after = await env.read(rm.address("FLAGS"))
+    await env.write(rm.address("FLAGS"), flag_bit)
+    flags_cleared = await env.read(rm.address("FLAGS"))
+    status_low = await env.read(rm.address("STATUS"))
+    if not status_high & fault_bit:
+        problems.append(f"STATUS 0x{status_high:08x} without the fault level while hv_fault is high")
+    if ctrl & 1:
+        problems.append("CTRL.run set while the fault level was high")
+    if not flags_after & flag_bit or flags_cleared & flag_bit or status_low & fault_bit:
+        problems.append(f"after the fault: FLAGS 0x{flags_after:08x}, after the clear 0x{flags_cleared:08x}, "
+                        f"STATUS 0x{status_low:08x}")
+
+    # A run from the kept tables afterwards, which also gives the model its latencies
+    host = TxHost(env.bus)
+    load(host)
+    host.run(frames=1)
+    await env.drain()
+    await ClockCycles(dut.clk, 3 * 2400 + 800)
+    await env.read(rm.address("EVENTS"))
+
+    # Compare the ports and every APB response with the model
+    log = await env.port_log()
+    fault_spans = log.level_spans("hv_fault")
+    reset_spans = log.level_spans("rst_n", 0)
+    say(f"hv_fault high in cycles {fault_spans}, rst_n low in cycles {reset_spans}")
+    ended_in_reset = any(low <= end + 1 <= last for _, end in fault_spans for low, last in reset_spans)
+    high_at_release = any(start <= last + 1 <= end for start, end in fault_spans for _, last in reset_spans)
+    problems += cover_check(say, {"fault_ending_in_reset": int(ended_in_reset),
+                                  "fault_high_at_release": int(high_at_release),
+                                  "events_after_the_faults": len(start_cycles(log))})
+    _, differences = model_check(log, say)
+    report(say, "ports against the model", differences)
+    report(say, "fault at reset", problems)
+    assert not problems and not differences

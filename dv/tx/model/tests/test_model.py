@@ -475,3 +475,18 @@ def test_overlapping_runs_read_in_time_order_with_the_later_event_on_top():
     assert model.element_changes()[0] == [(0, 0), (100, 1), (250, 2), (260, 1), (300, 0)]
     model._clamp_outputs(255)
     assert model.element_changes()[0] == [(0, 0), (100, 1), (250, 2), (255, 0)]
+
+
+def test_fault_pulse_that_ends_in_reset_leaves_no_level():
+    changes = km.fault_timeline([(10, 11)], [(11, 12)])
+    assert [kind for _, kind in changes if kind == "fault_on"] == []
+    assert changes[-1] == (14, "clear_off")
+
+
+def test_fault_high_at_release_counts_from_the_release():
+    held = km.fault_timeline([(5, 30)], [(0, 10)])
+    fresh = km.fault_timeline([(10, 30)])
+    assert [c for c in held if c[1] != "clear_off"] == [c for c in fresh if c[1] != "clear_off"]
+    short = km.fault_timeline([(5, 11)], [(0, 10)])
+    levels = [c for c in short if c[1] != "clear_off"]
+    assert levels == [(12, "fault_on"), (15, "fault_off")]
