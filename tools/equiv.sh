@@ -8,6 +8,7 @@ control_rule=on
 wrapper=
 reset=on
 macros="fakeram7_128x64 fakeram7_2048x39"
+ref_args=()
 while [ $# -gt 0 ]; do
   case $1 in
     --netlist) golden_kind=netlist; shift ;;
@@ -16,6 +17,8 @@ while [ $# -gt 0 ]; do
     --wrapper) wrapper=$2; shift 2 ;;
     --no-reset) reset=off; shift ;;
     --macros) macros=${2//,/ }; shift 2 ;;
+    --names) ref_args+=(--names "$2"); shift 2 ;;
+    --param) ref_args+=(-G "$2"); shift 2 ;;
     *) break ;;
   esac
 done
@@ -72,7 +75,7 @@ done
 if [ "$golden_kind" = rtl ]; then
   echo "equivalence: writing the reference of $top"
   gatesyn ref --top "$top" $(printf -- '--lib %s ' "${libs[@]}") -D KDB_MACROS \
-    "${box_args[@]+"${box_args[@]}"}" -o "$out/in/ref.v" --findings "$out/in/ref.found" -F "$golden" > "$out/ref.log" 2>&1 || {
+    "${box_args[@]+"${box_args[@]}"}" "${ref_args[@]+"${ref_args[@]}"}" -o "$out/in/ref.v" --findings "$out/in/ref.found" -F "$golden" > "$out/ref.log" 2>&1 || {
     tail -n 20 "$out/ref.log"
     echo "0 passed, 1 failed"
     exit 1

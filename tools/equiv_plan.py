@@ -20,23 +20,49 @@ def fail(message):
     sys.exit(1)
 
 
-def elaborate(top, file_list, out):
+def elaborate(top, file_list, source, parameters=()):
     """Write the design with its hierarchy, each set of parameters under the name that synthesis gives it."""
     lib_dir = os.path.join(os.environ["FLOW_HOME"], "platforms/asap7/lib/NLDM")
-    source = os.path.join(out, f"{top}.sv")
     command = ["gatesyn", "elab", "--top", top, "--keep-hier", "-D", "KDB_MACROS"]
     for lib in CELL_LIBS:
         command += ["--lib", os.path.join(lib_dir, f"{lib}.lib")]
+    for parameter in parameters:
+        command += ["-G", parameter]
     command += ["-o", source, "-F", file_list]
-    with open(os.path.join(out, "elab.log"), "w") as log:
+    log_path = source + ".log"
+    with open(log_path, "w") as log:
         status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
     if status != 0 or not os.path.isfile(source):
-        with open(os.path.join(out, "elab.log")) as log:
-            sys.stdout.write("".join(log.readlines()[-20:]))
-        fail(f"elaboration of {top} failed with status {status}")
-    with open(os.path.join(out, f"{top}.f"), "w") as handle:
-        handle.write(os.path.abspath(source) + "\n")
-    return source
+        with open(log_path) as log:
+            return None, "".join(log.readlines()[-20:])
+    return source, ""
+
+
+def module_texts(source):
+    """Text of each module of an elaborated design, by name."""
+    texts = {}
+    name = None
+    with open(source) as handle:
+        for line in handle:
+            if name is None:
+                match = MODULE.match(line)
+                if match:
+                    name = match.group(1)
+                    texts[name] = [line]
+                continue
+            texts[name].append(line)
+            if END.match(line):
+                name = None
+    return {module: "".join(lines) for module, lines in texts.items()}
+
+
+def below(module, children, boxes):
+    """Modules that a step flattens: the module and all below it but the boxes."""
+    found = {module}
+    for child in children.get(module, []):
+        if child in children and child not in boxes and child not in found:
+            found |= below(child, children, boxes)
+    return found
 
 
 def read_modules(source):
@@ -88,14 +114,25 @@ def boxes_below(module, children, kept, seen=None):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--param", action="append", default=[],
+                        help="a parameter of the RTL modules that take it, NAME=VALUE")
     parser.add_argument("top")
     parser.add_argument("file_list")
     parser.add_argument("out")
     parser.add_argument("kept", nargs="+")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
+    file_list = os.path.abspath(args.file_list)
     print(f"equivalence plan: elaborating {args.top} with its hierarchy", file=sys.stderr)
-    children, ports = read_modules(elaborate(args.top, args.file_list, args.out))
+    source, error = elaborate(args.top, file_list, os.path.join(args.out, f"{args.top}.sv"))
+    if source is None:
+        sys.stdout.write(error)
+        fail(f"elaboration of {args.top} failed")
+    hierarchy_list = os.path.abspath(os.path.join(args.out, f"{args.top}.f"))
+    with open(hierarchy_list, "w") as handle:
+        handle.write(os.path.abspath(source) + "\n")
+    children, ports = read_modules(source)
+    texts = module_texts(source)
 
     # Check that every kept module is in the design
     for name in args.kept:
@@ -114,17 +151,42 @@ def main():
     if not order:
         fail(f"no kept module below {args.top}")
 
-    # Options of each step: its boxes, and no reset where the module has none
+    # Each step reads its reference from the RTL where it can, with arrays
+    # named as synthesis names them, and else from the elaborated hierarchy.
+    # The RTL serves where the module and its boxes have one set of
+    # parameters each and the module elaborated alone, with the parameters
+    # that it takes, gives the same text for all that the step flattens.
+    from_rtl = 0
     for module in order + [args.top]:
+        boxes = sorted(set(boxes_below(module, children, args.kept)))
         options = []
         if module == args.top:
             options.append("--no-control-rule")
         if "rst_n" not in ports[module]:
             options.append("--no-reset")
-        for box in sorted(set(boxes_below(module, children, args.kept))):
+        for box in boxes:
             options += ["--box", box]
-        print(module, *options)
-    print(f"equivalence plan: {len(order)} kept modules and the top", file=sys.stderr)
+        golden = hierarchy_list
+        if "__" not in module and not any("__" in box for box in boxes):
+            alone = os.path.join(args.out, f"alone_{module}.sv")
+            taken = []
+            for parameter in args.param:
+                trial, _ = elaborate(module, file_list, alone, taken + [parameter])
+                if trial is not None:
+                    taken.append(parameter)
+            trial, _ = elaborate(module, file_list, alone, taken)
+            if trial is not None:
+                alone_texts = module_texts(trial)
+                flattened = below(module, children, set(boxes))
+                if all(alone_texts.get(name) == texts[name] for name in flattened):
+                    golden = file_list
+                    options += ["--names", "flat"]
+                    for parameter in taken:
+                        options += ["--param", parameter]
+                    from_rtl += 1
+        print(module, golden, *options)
+    print(f"equivalence plan: {len(order)} kept modules and the top, {from_rtl} of these steps "
+          "with the reference from the RTL", file=sys.stderr)
 
 
 if __name__ == "__main__":

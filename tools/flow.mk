@@ -72,11 +72,12 @@ equiv_core = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --no-reset --macros
 # $(call equiv_boxed,TOP,FILELIST,NETLIST,OUTDIR,MODULES,MACROS)
 equiv_boxed = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --macros $(6) $(addprefix --box ,$(5)) $(1) $(2) $(3) $(4)
 
-# Steps of the equivalence chain of a hierarchical netlist, one line each, module first and then
-# the options of equiv.sh, its kept modules below it as boxes. The top's reference hierarchy is
-# elaborated to OUTDIR/TOP.f, whose modules have the names that synthesis gives them:
-# $(call equiv_plan,TOP,FILELIST,OUTDIR,KEPT)
-equiv_plan = python3 tools/equiv_plan.py $(1) $(2) $(3) $(4)
+# Steps of the equivalence chain of a hierarchical netlist, one line each: the module, the file
+# list of its reference and the options of equiv.sh, with the kept modules below it as boxes. The
+# reference is the RTL with PARAMS set where that gives the module as synthesis built it, and else
+# the elaborated hierarchy in OUTDIR/TOP.f, whose modules have the names that synthesis gives them:
+# $(call equiv_plan,TOP,FILELIST,OUTDIR,KEPT,PARAMS)
+equiv_plan = python3 tools/equiv_plan.py $(addprefix --param ,$(5)) $(1) $(2) $(3) $(4)
 
 # Result line of an equivalence log under a label, and the count of proofs among such lines:
 # $(call equiv_result,LOG,LABEL), $(call equiv_proved,RESULTS)
