@@ -157,6 +157,8 @@ LAYOUT_UNITS := kdb_regs kdb_line_seq kdb_ctx_setup kdb_delay_gen kdb_sample_buf
 LAYOUT_CORES := kdb_setup_mul kdb_isqrt kdb_delay_engine kdb_split_mul kdb_rsqrt kdb_coh_weight \
   kdb_nco_mixer kdb_cic kdb_fir kdb_out_fifo
 LAYOUT_KEPT := $(LAYOUT_UNITS) $(LAYOUT_CORES)
+# Parameters of the layout slice for the references that are read from the RTL
+LAYOUT_PARAMS := CFG=kdb_pkg::KDB_CFG_LAYOUT
 
 pnr:
 	@rm -rf $(BUILD)/pnr; mkdir -p $(BUILD)/pnr/synth
@@ -179,12 +181,12 @@ pnr:
 # Equivalence chain of the last layout run, also on its own
 pnr-equiv:
 	@echo "equivalence chain, logs in $(PNR_EQUIV)"; rm -rf $(PNR_EQUIV); mkdir -p $(PNR_EQUIV)
-	@$(call equiv_plan,kdb_slice_layout,$(LAYOUT_F),$(PNR_REF),$(LAYOUT_KEPT)) > $(PNR_EQUIV)/steps.txt \
-	  || { cat $(PNR_EQUIV)/steps.txt; exit 1; }
-	@start=$$SECONDS; xargs -P $(EQUIV_JOBS) -L 1 sh -c 'module=$$1; shift; \
-	  $(call equiv_module,"$$@" $$module,$(PNR_REF)/kdb_slice_layout.f,$(PNR_HIER),$(PNR_EQUIV)/$$module) \
+	@$(call equiv_plan,kdb_slice_layout,$(LAYOUT_F),$(PNR_REF),$(LAYOUT_KEPT),$(LAYOUT_PARAMS)) \
+	  > $(PNR_EQUIV)/steps.txt || { cat $(PNR_EQUIV)/steps.txt; exit 1; }
+	@start=$$SECONDS; xargs -P $(EQUIV_JOBS) -L 1 sh -c 'module=$$1; golden=$$2; shift 2; \
+	  $(call equiv_module,"$$@" $$module,$$golden,$(PNR_HIER),$(PNR_EQUIV)/$$module) \
 	  > $(PNR_EQUIV)/$$module.log 2>&1' _ < $(PNR_EQUIV)/steps.txt || true; \
-	while read -r module options; do \
+	while read -r module golden options; do \
 	  $(call equiv_result,$(PNR_EQUIV)/$$module.log,$$module with its kept modules as boxes against its RTL) \
 	    | tee -a $(PNR_EQUIV)/results.txt; \
 	done < $(PNR_EQUIV)/steps.txt; \
