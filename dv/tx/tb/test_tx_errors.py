@@ -374,7 +374,7 @@ async def error_failed_accesses(dut):
     # Fail accesses while idle
     await env.write(0, "FRAME_FIRST", 0x21)
     for instance in (0, 2):
-        for addr in (0x038, 0x03C, 0x06C, 0x0A0, 0x002, 0x40C, 0x7FC, 0xFFC):
+        for addr in (0x070, 0x03C, 0x06C, 0x0A0, 0x002, 0x40C, 0x7FC, 0xFFC):
             result = await env.access(instance, addr, True, 0x5A5A5A5A)
             if not result.error:
                 problems.append(f"instance {instance}: write to unmapped 0x{addr:03x} did not fail")
