@@ -59,8 +59,15 @@ equiv_netlists = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh $(if $(5),--mac
 # Equivalence of one kept module of a hierarchical netlist with its RTL: $(call equiv_module,MODULE,FILELIST,NETLIST,OUTDIR)
 equiv_module = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh $(1) $(2) $(3) $(4)
 
-# Equivalence of the top with the kept modules as boxes on both sides: $(call equiv_glue,TOP,FILELIST,NETLIST,OUTDIR,MODULES)
-equiv_glue = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --no-control-rule $(addprefix --box ,$(5)) $(1) $(2) $(3) $(4)
+# Equivalence of the top with the kept modules as boxes on both sides:
+# $(call equiv_glue,TOP,FILELIST,NETLIST,OUTDIR,MODULES[,MACROS])
+equiv_glue = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --no-control-rule $(if $(6),--macros $(6)) \
+	$(addprefix --box ,$(5)) $(1) $(2) $(3) $(4)
+
+# Elaborated design with its hierarchy, each module under the name that synthesis gives it:
+# $(call elab_hier,TOP,FILELIST,OUTFILE,MACROS)
+elab_hier = gatesyn elab --top $(1) --keep-hier -D KDB_MACROS \
+	$(foreach macro,$(4),--lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib) -o $(3) -F $(2)
 
 # Equivalence of one kept module without reset, such as a pipelined arithmetic core, through a
 # wrapper that fixes its parameters and holds it as u_core with the same ports:
@@ -68,9 +75,10 @@ equiv_glue = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --no-control-rule $
 equiv_core = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --no-reset --macros $(6) --wrapper $(5) \
 	$(1) $(2) $(3) $(4)
 
-# Equivalence of the top with the kept modules as boxes on both sides, with the control rule:
-# $(call equiv_boxed,TOP,FILELIST,NETLIST,OUTDIR,MODULES,MACROS)
-equiv_boxed = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --macros $(6) $(addprefix --box ,$(5)) $(1) $(2) $(3) $(4)
+# Equivalence of one kept module with reset through such a wrapper, with kept modules below it as boxes:
+# $(call equiv_unit,MODULE,FILELIST,NETLIST,OUTDIR,WRAPPER,MACROS,BOXES)
+equiv_unit = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --macros $(6) --wrapper $(5) $(addprefix --box ,$(7)) \
+	$(1) $(2) $(3) $(4)
 
 # Steps of the equivalence chain of a hierarchical netlist, one line each: the module, the file
 # list of its reference and the options of equiv.sh, with the kept modules below it as boxes. The

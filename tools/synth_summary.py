@@ -23,7 +23,7 @@ TX_UNITS = (
     ("delay calculator", ("u_delay_calc",)),
     ("fire", ("u_fire",)),
 )
-UNITS_BY_TOP = {"kdb_tx": TX_UNITS}
+UNITS_BY_TOP = {"kdb_tx": TX_UNITS, "kdb_tx_layout": TX_UNITS}
 UNITS = SLICE_UNITS
 OTHER = "reset and top level"
 FLOP = re.compile(r"(ASYNC_)?DFF|SDF")
@@ -53,7 +53,7 @@ def number(text, key):
 
 def unit_of(name):
     parts = re.split(r"[./]", name.lstrip("\\"))
-    if parts[0] == "u_slice":
+    if parts[0] in ("u_slice", "u_tx"):
         parts = parts[1:]
     # Match a generate loop by its block name, without the index
     block = re.sub(r"\[\d+\]$", "", parts[0]) if parts else ""
