@@ -10,7 +10,7 @@ import sys
 CELL_LIBS = ("fakeram7_128x64", "fakeram7_2048x39")
 MODULE = re.compile(r"^\s*module\s+([\w$]+)\s*[(;#]")
 END = re.compile(r"^\s*endmodule\b")
-PORT = re.compile(r"^\s*(?:input|output|inout)\b[^;]*?([\w$]+)\s*;")
+PORT = re.compile(r"^\s*(?:input|output|inout)\s*(?:\[(\d+):(\d+)\])?\s*([\w$]+)\s*;")
 INSTANCE = re.compile(r"^\s*([\w$]+)\s+(?:#\s*\(.*?\)\s*)?(\\\S+|[\w$]+)\s*\(")
 
 
@@ -77,20 +77,58 @@ def read_modules(source):
                 if match:
                     name = match.group(1)
                     children[name] = []
-                    ports[name] = set()
+                    ports[name] = {}
                 continue
             if END.match(line):
                 name = None
                 continue
             match = PORT.match(line)
             if match:
-                ports[name].add(match.group(1))
+                high, low = (int(match.group(1)), int(match.group(2))) if match.group(1) else (0, 0)
+                ports[name][match.group(3)] = (high, low)
                 continue
             match = INSTANCE.match(line)
             if match and match.group(1) not in ("module", "input", "output", "inout", "wire",
                                                  "reg", "assign", "always", "initial"):
                 children[name].append(match.group(1))
     return children, ports
+
+
+def list_files(file_list):
+    """Files of a file list, with nested -F lists relative to their own folder."""
+    folder = os.path.dirname(file_list)
+    files = []
+    with open(file_list) as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("//") or line.startswith("#"):
+                continue
+            if line.startswith("-F "):
+                files += list_files(os.path.join(folder, line[3:].strip()))
+            else:
+                files.append(os.path.join(folder, line))
+    return files
+
+
+def type_parameters(module, files, ports):
+    """Type parameters of an RTL module, each as a vector of the width of a port of that type."""
+    declaration = re.compile(r"^\s*module\s+" + re.escape(module) + r"\b")
+    for path in files:
+        with open(path) as handle:
+            text = handle.read()
+        if not any(declaration.match(line) for line in text.splitlines()):
+            continue
+        header = text[text.index("module " + module):]
+        header = header[:header.index(");")]
+        found = []
+        for name in re.findall(r"parameter\s+type\s+(\w+)", header):
+            port = re.search(r"(?:input|output)\s+" + name + r"\s+(\w+)", header)
+            if port is None or port.group(1) not in ports:
+                return None
+            high, low = ports[port.group(1)]
+            found.append(f"{name}=logic[{high - low}:0]")
+        return found
+    return None
 
 
 def is_kept(module, kept):
@@ -133,6 +171,7 @@ def main():
         handle.write(os.path.abspath(source) + "\n")
     children, ports = read_modules(source)
     texts = module_texts(source)
+    rtl_files = list_files(file_list)
 
     # Check that every kept module is in the design
     for name in args.kept:
@@ -155,7 +194,9 @@ def main():
     # named as synthesis names them, and else from the elaborated hierarchy.
     # The RTL serves where the module and its boxes have one set of
     # parameters each and the module elaborated alone, with the parameters
-    # that it takes, gives the same text for all that the step flattens.
+    # that it takes, at first with the default types and then with each type
+    # parameter as a vector of its port's width, gives the same text for all
+    # that the step flattens.
     from_rtl = 0
     for module in order + [args.top]:
         boxes = sorted(set(boxes_below(module, children, args.kept)))
@@ -174,16 +215,20 @@ def main():
                 trial, _ = elaborate(module, file_list, alone, taken + [parameter])
                 if trial is not None:
                     taken.append(parameter)
-            trial, _ = elaborate(module, file_list, alone, taken)
-            if trial is not None:
+            types = type_parameters(module, rtl_files, ports[module])
+            flattened = below(module, children, set(boxes))
+            for trial_parameters in (taken, taken + (types or [])):
+                trial, _ = elaborate(module, file_list, alone, trial_parameters)
+                if trial is None:
+                    continue
                 alone_texts = module_texts(trial)
-                flattened = below(module, children, set(boxes))
                 if all(alone_texts.get(name) == texts[name] for name in flattened):
                     golden = file_list
                     options += ["--names", "flat"]
-                    for parameter in taken:
+                    for parameter in trial_parameters:
                         options += ["--param", parameter]
                     from_rtl += 1
+                    break
         print(module, golden, *options)
     print(f"equivalence plan: {len(order)} kept modules and the top, {from_rtl} of these steps "
           "with the reference from the RTL", file=sys.stderr)
