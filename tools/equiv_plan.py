@@ -192,11 +192,12 @@ def main():
 
     # Each step reads its reference from the RTL where it can, with arrays
     # named as synthesis names them, and else from the elaborated hierarchy.
-    # The RTL serves where the module and its boxes have one set of
-    # parameters each and the module elaborated alone, with the parameters
-    # that it takes, at first with the default types and then with each type
-    # parameter as a vector of its port's width, gives the same text for all
-    # that the step flattens.
+    # The RTL serves a module that holds no box, since the reference cannot
+    # hand a type parameter on to a box, and that has one set of parameters,
+    # once the module elaborated alone gives the same text for all that the
+    # step flattens. It is tried with the parameters that it takes, first
+    # with the default types and then with each type parameter as a vector of
+    # its port's width.
     from_rtl = 0
     for module in order + [args.top]:
         boxes = sorted(set(boxes_below(module, children, args.kept)))
@@ -208,7 +209,7 @@ def main():
         for box in boxes:
             options += ["--box", box]
         golden = hierarchy_list
-        if "__" not in module and not any("__" in box for box in boxes):
+        if not boxes and "__" not in module:
             alone = os.path.join(args.out, f"alone_{module}.sv")
             taken = []
             for parameter in args.param:
