@@ -128,12 +128,52 @@ module kdb_tx_seq_fv
     end
   end
 
+  // Start words on the master's own link, and a descriptor whose delays may start
+  logic               sent_start;
+  logic               word_start;
+  logic               desc_settled;
+  logic [SINCE_W-1:0] pri_wide;
+  logic               pri_legal;
+  logic [SINCE_W-1:0] timer_end;
+
+  assign sent_start = kdb_tx_sync_t'(sync_out).command == SYNC_START;
+  assign word_start = u_dut.word_q.command == SYNC_START;
+  assign desc_settled = u_dut.desc_q.pri >= PRI_W'(PRI_MIN) && u_dut.desc_q.pri == answered_pri_q
+      && !fetch_req.valid && !fetch_answer_q;
+  assign pri_wide = SINCE_W'(started_pri_q);
+  assign pri_legal = started_pri_q >= PRI_W'(PRI_MIN);
+  assign timer_end = since_q + SINCE_W'(u_dut.timer_q);
+
   // Properties, the spacing (part 1) apart from the start and fetch rules (part 2)
   always_ff @(posedge clk) begin
     if (!init_q && rst_n) begin
       if (PART != 2) begin
         a_master_spacing :
         assert (!(fire_ctrl.start && started_q && sync_master) || since_q == SINCE_W'(started_pri_q));
+
+        // Tie the PRI timer and the start words to the cycles since the last start
+        i_idle_fresh : assert (!(u_dut.was_idle_q && started_q));
+        i_armed_fresh : assert (!(u_dut.armed && started_q));
+        i_timer_active : assert (!u_dut.timer_run_q || (u_dut.active && started_q && sync_master));
+        if (sync_master) begin
+          i_armed_quiet : assert (!u_dut.armed || (sync_out == '0 && !word_start));
+          i_first_quiet :
+          assert (!u_dut.first_wait_q
+              || (!started_q && !u_dut.timer_run_q && !sent_start && !word_start));
+          i_sent_quiet :
+          assert (!sent_start || (!u_dut.timer_run_q && !u_dut.first_wait_q && !word_start));
+          i_word_quiet : assert (!word_start || (!u_dut.timer_run_q && !u_dut.first_wait_q));
+          i_fetch_gap : assert (!(fetch_req.valid && fetch_answer_q));
+          i_calc_start_desc : assert (!u_dut.calc_start_q || desc_settled);
+          i_calc_pending_desc : assert (!u_dut.calc_pending_q || desc_settled);
+          i_ready_desc : assert (!u_dut.delays_ready_q || desc_settled);
+          i_timer :
+          assert (!u_dut.timer_run_q || (pri_legal && since_q <= pri_wide - SINCE_W'(2)
+              && timer_end == pri_wide - SINCE_W'(2)));
+          i_sent_since :
+          assert (!(sent_start && started_q) || (pri_legal && since_q == pri_wide - SINCE_W'(1)));
+          i_word_since : assert (!(word_start && started_q) || (pri_legal && since_q == pri_wide));
+        end
       end
       if (PART != 1) begin
         i_halted_idle : assert (!u_dut.halted_q || u_dut.idle);

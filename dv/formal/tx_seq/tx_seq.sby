@@ -5,13 +5,14 @@ cover
 
 [options]
 spacing: mode prove
+spacing: depth 6
 rules: mode prove
 rules: depth 8
 cover: mode cover
 cover: depth 40
 
 [engines]
-spacing: abc pdr
+spacing: smtbmc yices
 rules: smtbmc yices
 cover: smtbmc yices
 
