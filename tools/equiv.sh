@@ -5,7 +5,6 @@ set -eu
 golden_kind=rtl
 boxes=()
 control_rule=on
-wrapper=
 reset=on
 macros="fakeram7_128x64 fakeram7_2048x39"
 ref_args=()
@@ -14,7 +13,6 @@ while [ $# -gt 0 ]; do
     --netlist) golden_kind=netlist; shift ;;
     --box) boxes+=("$2"); shift 2 ;;
     --no-control-rule) control_rule=off; shift ;;
-    --wrapper) wrapper=$2; shift 2 ;;
     --no-reset) reset=off; shift ;;
     --macros) macros=${2//,/ }; shift 2 ;;
     --names) ref_args+=(--names "$2"); shift 2 ;;
@@ -44,22 +42,6 @@ rm -rf "$out"
 mkdir -p "$out/in"
 out=$(realpath "$out")
 cp "$netlist" "$out/in/net.v"
-
-# Wrap the netlist's module as the RTL wrapper does, one instance u_core with
-# the same ports, so both sides carry the same register names
-if [ -n "$wrapper" ]; then
-  declarations=$(awk -v name="$top" '$1 == "module" {inside = ($2 == name || index($2, name "(") == 1)}
-    inside && ($1 == "input" || $1 == "output") {print}' "$out/in/net.v")
-  [ -n "$declarations" ] || { echo "equivalence: no module $top in the netlist"; echo "0 passed, 1 failed"; exit 1; }
-  ports=$(printf '%s\n' "$declarations" | awk '{gsub(";", ""); print $NF}')
-  {
-    echo "module $wrapper($(printf '%s\n' "$ports" | paste -sd, | sed 's/,/, /g'));"
-    printf '%s\n' "$declarations"
-    echo "  $top u_core ($(printf '%s\n' "$ports" | awk '{printf "%s.%s(%s)", (NR > 1 ? ", " : ""), $1, $1}'));"
-    echo "endmodule"
-  } >> "$out/in/net.v"
-  top=$wrapper
-fi
 
 # Drop the modules that stay boxes from the netlist, so both sides compare them at their pins
 box_args=()

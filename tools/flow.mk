@@ -69,17 +69,6 @@ equiv_glue = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --no-control-rule $
 elab_hier = gatesyn elab --top $(1) --keep-hier -D KDB_MACROS \
 	$(foreach macro,$(4),--lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib) -o $(3) -F $(2)
 
-# Equivalence of one kept module without reset, such as a pipelined arithmetic core, through a
-# wrapper that fixes its parameters and holds it as u_core with the same ports:
-# $(call equiv_core,MODULE,FILELIST,NETLIST,OUTDIR,WRAPPER,MACROS)
-equiv_core = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --no-reset --macros $(6) --wrapper $(5) \
-	$(1) $(2) $(3) $(4)
-
-# Equivalence of one kept module with reset through such a wrapper, with kept modules below it as boxes:
-# $(call equiv_unit,MODULE,FILELIST,NETLIST,OUTDIR,WRAPPER,MACROS,BOXES)
-equiv_unit = EQUIV_BUDGET_S=$(EQUIV_BUDGET_S) tools/equiv.sh --macros $(6) --wrapper $(5) $(addprefix --box ,$(7)) \
-	$(1) $(2) $(3) $(4)
-
 # Steps of the equivalence chain of a hierarchical netlist, one line each: the module, the file
 # list of its reference and the options of equiv.sh, with the kept modules below it as boxes. The
 # reference is the RTL with PARAMS set where that gives the module as synthesis built it, and else
