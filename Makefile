@@ -199,6 +199,9 @@ pnr-equiv:
 	echo "equivalence: $$passed passed, $$((steps - passed)) failed"; [ "$$passed" -eq "$$steps" ]
 
 # Line and branch coverage of the RTL from every Verilator run, and the cover points
+# Layout of the transmit sequencer
+include syn/pnr_tx.mk
+
 COVERAGE_GOAL := 90
 COVERAGE_TARGETS ?= $(UNIT_COVERAGE) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_COVERAGE),coverage-top))
 

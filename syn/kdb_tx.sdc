@@ -35,9 +35,11 @@ set_load 2 [all_outputs]
 set_false_path -from [get_ports rst_n]
 set_false_path -from [get_ports hv_fault]
 
-# Before placement the synchronized reset net is one unbuffered net to every
-# register, so synthesis times data pins only. The layout flow sets
-# KDB_TIME_RESET and times recovery and removal once the net is buffered.
+# Before placement the synchronized reset and the fault clamp's clear are
+# unbuffered nets to every register they reach, so synthesis times data pins
+# only. The layout flow sets KDB_TIME_RESET and times recovery and removal of
+# both once their nets are buffered.
 if {![info exists ::env(KDB_TIME_RESET)]} {
   set_false_path -through [get_nets -hierarchical *rst_sync_n]
+  set_false_path -through [get_nets -hierarchical *clear_n]
 }
