@@ -43,14 +43,15 @@ UNIT_COVERAGE :=
 COVERAGE_DATA :=
 COVER_POINTS :=
 LONG_TESTS :=
-include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk dv/tx/unit/*/unit.mk dv/tx/tx.mk)
+include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk dv/tx/unit/*/unit.mk dv/tx/tx.mk dv/tx/gl/gl.mk)
 TEST_TARGETS := $(UNIT_TESTS) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_TESTS),test-top))
 
 .PHONY: help lint test test-long elab synth synth-tx pnr pnr-equiv coverage mutants mutants-ci mutants-draw \
   mutants-tx mutants-tx-ci mutants-tx-draw ci-tools versions clean
 
 help:
-	@echo "targets: lint test test-long elab synth synth-tx pnr coverage mutants mutants-ci mutants-draw" \
+	@echo "targets: lint test test-long elab synth synth-tx pnr pnr-tx test-gl-tx test-gl-tx-xstart coverage" \
+	  "mutants mutants-ci mutants-draw" \
 	  "mutants-tx mutants-tx-ci mutants-tx-draw versions clean"
 
 # Parallel runs, one job per core
@@ -198,10 +199,10 @@ pnr-equiv:
 	@steps=$$(( $$(wc -l < $(PNR_EQUIV)/steps.txt) + 2 )); passed=$$($(call equiv_proved,$(PNR_EQUIV)/results.txt)); \
 	echo "equivalence: $$passed passed, $$((steps - passed)) failed"; [ "$$passed" -eq "$$steps" ]
 
-# Line and branch coverage of the RTL from every Verilator run, and the cover points
 # Layout of the transmit sequencer
 include syn/pnr_tx.mk
 
+# Line and branch coverage of the RTL from every Verilator run, and the cover points
 COVERAGE_GOAL := 90
 COVERAGE_TARGETS ?= $(UNIT_COVERAGE) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_COVERAGE),coverage-top))
 
