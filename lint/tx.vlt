@@ -9,9 +9,8 @@ lint_off -rule SYNCASYNCNET -file "*/kdb_tx_fire.sv" -match "*'clear_n'*"
 lint_off -rule SYNCASYNCNET -file "*/kdb_tx_fault_sync.sv"
 
 // The layout build holds 16 of the 64 elements that the element index
-// addresses. The register decode refuses a table entry at or above the element
-// count and the calculator reads and writes only the elements that exist, so
-// the upper index bits are zero wherever these arrays are indexed.
-lint_off -rule WIDTHTRUNC -file "*/kdb_tx_tables.sv" -match "Bit extraction of array*requires 4 bit index, not 6 bits*"
+// addresses. The calculator writes only the elements that exist, so the upper
+// index bits are zero wherever the shadow delays and the write check index
+// their arrays.
 lint_off -rule WIDTHTRUNC -file "*/kdb_tx_fire.sv" -match "Bit extraction of var*requires 4 bit index, not 6 bits*"
 lint_off -rule WIDTHTRUNC -file "*/kdb_tx_delay_calc.sv" -match "Bit extraction of var*requires 4 bit index, not 6 bits*"

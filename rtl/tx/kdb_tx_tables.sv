@@ -32,6 +32,11 @@ module kdb_tx_tables
   localparam int QUAD_W = RUN_LEN_W + 2;
   localparam int DELTA_W = RUN_LEN_W + 2;
 
+  // Index the element table with the bits of its own size. The register
+  // decode refuses an entry at or above the element count, so the upper bits
+  // of the index are zero in a build with fewer elements.
+  localparam int ENTRY_W = $clog2(CFG.elements);
+
   localparam kdb_tx_run_t RUN_RESET = '{level: LEVEL_END, length: '0};
 
   typedef logic [WAVE_LEN_W-1:0] length_t;
@@ -55,9 +60,9 @@ module kdb_tx_tables
       end
     end else if (req_i.write && !req_i.wave) begin
       case (req_i.word)
-        WORD_X:  elem_q[req_i.entry].x <= req_i.wdata[COORD_W-1:0];
-        WORD_Z:  elem_q[req_i.entry].z <= req_i.wdata[COORD_W-1:0];
-        default: elem_q[req_i.entry].disable_element <= req_i.wdata[0];
+        WORD_X:  elem_q[req_i.entry[ENTRY_W-1:0]].x <= req_i.wdata[COORD_W-1:0];
+        WORD_Z:  elem_q[req_i.entry[ENTRY_W-1:0]].z <= req_i.wdata[COORD_W-1:0];
+        default: elem_q[req_i.entry[ENTRY_W-1:0]].disable_element <= req_i.wdata[0];
       endcase
     end
   end
@@ -70,7 +75,7 @@ module kdb_tx_tables
       elem_rsp_o.valid <= elem_req_i.valid;
       elem_rsp_o.index <= elem_req_i.index;
       if (elem_req_i.valid) begin
-        elem_rsp_o.entry <= elem_q[elem_req_i.index];
+        elem_rsp_o.entry <= elem_q[elem_req_i.index[ENTRY_W-1:0]];
       end
     end
   end
@@ -85,7 +90,7 @@ module kdb_tx_tables
   kdb_tx_elem_t                                   addressed_elem;
 
   assign addressed_run  = wave_q[req_i.bank][req_i.run];
-  assign addressed_elem = elem_q[req_i.entry];
+  assign addressed_elem = elem_q[req_i.entry[ENTRY_W-1:0]];
 
   always_comb begin
     rsp_o = '0;
