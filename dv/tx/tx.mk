@@ -39,6 +39,7 @@ tx_run = rm -rf $(TX_BUILD)/$(1) && mkdir -p $(TX_BUILD)/$(1) && \
 UNIT_TESTS += test-tx-model test-tx-top
 UNIT_COVERAGE += coverage-tx-top
 COVERAGE_DATA += $(TX_BUILD)/cov/coverage.dat
+COVER_POINTS += $(TX_BUILD)/cov/cover.yml
 LONG_TESTS += test-tx-firetime
 
 .PHONY: test-tx-model test-tx-top test-tx-firetime coverage-tx-top
@@ -73,7 +74,7 @@ coverage-tx-top:
 	  ./obj/Vtop +verilator+rand+reset+1 > sim.log 2>&1 ; echo $$? > sim.rc ) ; tail -n 40 $(TX_BUILD)/cov/sim.log ; \
 	  $(VERILATOR_COVERAGE) --annotate $(TX_BUILD)/cov/annotated --annotate-min 1 \
 	  $(TX_BUILD)/cov/coverage.dat | tail -n 3 ; \
-	  python3 dv/tb/check_results.py --case $@ $(TX_BUILD)/cov coverage.dat
+	  python3 dv/tb/check_results.py --case $@ $(TX_BUILD)/cov coverage.dat cover.yml
 
 # Four instances on one 256-element probe: errors, fault clamp and the links between instances
 TX_CHAIN_TOP := kdb_tx_chain4

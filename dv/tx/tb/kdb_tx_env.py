@@ -17,6 +17,7 @@ for folder in ("dv/tx/model", "dv/tx/tb", "sw"):
     if str(ROOT / folder) not in sys.path:
         sys.path.insert(0, str(ROOT / folder))
 
+import kdb_tx_cover  # noqa: E402
 import kdb_tx_model as km  # noqa: E402
 import kdb_tx_regmap as rm  # noqa: E402
 
@@ -519,9 +520,10 @@ def value_at(trace, cycle):
     return trace[position][1] if position >= 0 else None
 
 
-def cover_check(say, points, optional=()):
-    """Print every cover point with its count, and list the required ones missed."""
-    missed = []
+def cover_check(say, test, points, optional=()):
+    """Print every cover point with its count, record it for make coverage, and list the
+    required ones missed."""
+    missed = kdb_tx_cover.record(test, points, optional)
     for name, count in points.items():
         say(f"cover {name}: {count}")
         if not count and name not in optional:

@@ -139,7 +139,7 @@ async def coded_excitation_every_element(dut):
         "run_of_1024_clocks": raw_lengths.count(1024),
         "sixty_four_runs_without_end_code": int(len(raw_lengths) == km.RUNS),
     })
-    problems += cover_check(say, points)
+    problems += cover_check(say, "coded_excitation_every_element", points)
     report(say, "ports against the model", differences)
     report(say, "waveforms", problems)
     assert not problems and not differences

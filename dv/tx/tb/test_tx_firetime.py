@@ -135,7 +135,8 @@ async def fire_time_random_events(dut):
         "position_above_0": sum(1 for p, _, _ in played if p > 0),
         "time_within_1_64_of_a_boundary": boundary,
     })
-    problems += cover_check(say, points, optional=("time_within_1_64_of_a_boundary",))
+    problems += cover_check(say, "fire_time_random_events", points,
+                            optional=("time_within_1_64_of_a_boundary",))
     for miss in misses[:MISS_LIMIT]:
         say(f"miss: {miss}")
     say(f"fire time: {total} events, {checked} elements checked, {len(misses)} misses")

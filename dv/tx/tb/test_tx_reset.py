@@ -87,7 +87,7 @@ async def reset_mid_traffic_then_first_cycle_access(dut):
     points = {"elements_driving_before_reset": len(before),
               "access_in_first_cycle_out_of_reset": int(any(a.setup == out_of_reset for a in log.accesses)),
               "events_from_kept_descriptors": len([c for c in start_cycles(log) if c > out_of_reset])}
-    problems += cover_check(say, points)
+    problems += cover_check(say, "reset_mid_traffic_then_first_cycle_access", points)
     access = next((a for a in log.accesses if a.setup >= release), None)
     if access is None or access.setup != out_of_reset:
         problems.append(f"the ID read was set up in cycle {access.setup if access else None}, "
@@ -202,9 +202,10 @@ async def fault_pulse_ending_in_reset_and_fault_high_at_release(dut):
     say(f"hv_fault high in cycles {fault_spans}, rst_n low in cycles {reset_spans}")
     ended_in_reset = any(low <= end + 1 <= last for _, end in fault_spans for low, last in reset_spans)
     high_at_release = any(start <= last + 1 <= end for start, end in fault_spans for _, last in reset_spans)
-    problems += cover_check(say, {"fault_ending_in_reset": int(ended_in_reset),
-                                  "fault_high_at_release": int(high_at_release),
-                                  "events_after_the_faults": len(start_cycles(log))})
+    points = {"fault_ending_in_reset": int(ended_in_reset),
+              "fault_high_at_release": int(high_at_release),
+              "events_after_the_faults": len(start_cycles(log))}
+    problems += cover_check(say, "fault_pulse_ending_in_reset_and_fault_high_at_release", points)
     _, differences = model_check(log, say)
     report(say, "ports against the model", differences)
     report(say, "fault at reset", problems)

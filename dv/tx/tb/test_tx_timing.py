@@ -148,7 +148,7 @@ async def timing_repeats_frames_minimum_pri(dut):
         "tx_active_held_across_a_start": sum(
             1 for start in starts_third[1:] if value_at(log.trace("tx_active"), start - 1) == 1),
     }
-    problems += cover_check(say, points)
+    problems += cover_check(say, "timing_repeats_frames_minimum_pri", points)
     report(say, "ports against the model", differences)
     report(say, "starts and triggers", problems)
     assert not problems and not differences
