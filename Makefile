@@ -27,12 +27,22 @@ TX_MODULES := $(filter-out $(TX_PACKAGES),$(wildcard $(TX_DIR)/kdb_tx*.sv))
 TX_SDC := syn/kdb_tx.sdc
 TX_MACROS := fakeram7_256x256
 
+# Color-flow processor, a block of its own with its own package and file list
+CF_DIR := $(RTL_DIR)/cf
+CF_F := $(CF_DIR)/kdb_cf.f
+CF_SHIPPED := kdb_cf:$(CF_F)
+CF_PACKAGES := $(CF_DIR)/kdb_cf_pkg.sv
+CF_MODULES := $(filter-out $(CF_PACKAGES),$(wildcard $(CF_DIR)/kdb_cf*.sv))
+CF_SDC := syn/kdb_cf.sdc
+CF_MACROS := fakeram7_2048x39
+
 # Lint settings, every waiver is explained in its file
 LINT_WAIVERS := lint/verilator.vlt
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
 SLANG ?= slang
 SLANG_LINT := $(SLANG) -q --error-limit 20
 TX_VERILATOR_LINT := $(VERILATOR_LINT) lint/tx.vlt
+CF_VERILATOR_LINT := $(VERILATOR_LINT) $(wildcard lint/cf.vlt)
 
 # Coverage runs are short, so their models compile without optimization, several times faster
 COVERAGE_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
@@ -43,10 +53,10 @@ UNIT_COVERAGE :=
 COVERAGE_DATA :=
 COVER_POINTS :=
 LONG_TESTS :=
-include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk dv/tx/unit/*/unit.mk dv/tx/tx.mk dv/tx/gl/gl.mk)
+include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk dv/tx/unit/*/unit.mk dv/tx/tx.mk dv/tx/gl/gl.mk dv/cf/unit/*/unit.mk dv/cf/cf.mk)
 TEST_TARGETS := $(UNIT_TESTS) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_TESTS),test-top))
 
-.PHONY: help lint test test-long elab synth synth-tx pnr pnr-equiv coverage mutants mutants-ci mutants-draw \
+.PHONY: help lint test test-long elab synth synth-tx synth-cf pnr pnr-equiv coverage mutants mutants-ci mutants-draw \
   mutants-tx mutants-tx-ci mutants-tx-draw ci-tools versions clean
 
 help:
@@ -93,6 +103,21 @@ lint:
 	  top=$$(basename $$file .sv); \
 	  $(call job,verilator/$$top,$(TX_VERILATOR_LINT) -y $(TX_DIR) -y $(RTL_DIR) $(TX_PACKAGES) $$file --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
 	  $(call job,slang/$$top,$(SLANG_LINT) -y $(TX_DIR) -y $(RTL_DIR) -Y .sv $(TX_PACKAGES) $$file --top $$top,$(BUILD)/lint/slang_$$top.log); \
+	done; \
+	for file in $(CF_PACKAGES) $(CF_MODULES); do \
+	  name=$$(basename $$file); \
+	  $(call job,listed/$$name,grep -qx $$name $(CF_F),$(BUILD)/lint/list_$$name.log); \
+	done; \
+	for build in $(CF_SHIPPED); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  $(call job,verilator/$$top,$(CF_VERILATOR_LINT) -F $$list --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
+	  $(call job,slang/$$top,$(SLANG_LINT) -F $$list --top $$top,$(BUILD)/lint/slang_$$top.log); \
+	  $(call job,verilator-macros/$$top,$(CF_VERILATOR_LINT) +define+KDB_MACROS $(MACRO_MODELS) -F $$list --top-module $$top,$(BUILD)/lint/verilator_$${top}_macros.log); \
+	done; \
+	for file in $(filter-out %/kdb_cf.sv,$(CF_MODULES)); do \
+	  top=$$(basename $$file .sv); \
+	  $(call job,verilator/$$top,$(CF_VERILATOR_LINT) -y $(CF_DIR) -y $(RTL_DIR) $(CF_PACKAGES) $$file --top-module $$top,$(BUILD)/lint/verilator_$$top.log); \
+	  $(call job,slang/$$top,$(SLANG_LINT) -y $(CF_DIR) -y $(RTL_DIR) -Y .sv $(CF_PACKAGES) $$file --top $$top,$(BUILD)/lint/slang_$$top.log); \
 	done; } | $(RUN_CASES)
 
 # Run every unit and top-level test target
@@ -121,6 +146,14 @@ elab:
 	for file in $(filter-out %/kdb_tx.sv %/kdb_tx_layout.sv,$(TX_MODULES)); do \
 	  top=$$(basename $$file .sv); \
 	  $(call job,$$top,$(call elab_check,$$top,-y $(TX_DIR) -y $(RTL_DIR) $(TX_PACKAGES) $$file,$(BUILD)/elab/modules),$(BUILD)/elab/modules/$$top.log); \
+	done; \
+	for build in $(CF_SHIPPED); do \
+	  top=$${build%%:*}; list=$${build#*:}; \
+	  $(call job,$$top,$(call elab_check,$$top,-F $$list,$(BUILD)/elab),$(BUILD)/elab/$$top.log); \
+	done; \
+	for file in $(filter-out %/kdb_cf.sv,$(CF_MODULES)); do \
+	  top=$$(basename $$file .sv); \
+	  $(call job,$$top,$(call elab_check,$$top,-y $(CF_DIR) -y $(RTL_DIR) $(CF_PACKAGES) $$file,$(BUILD)/elab/modules),$(BUILD)/elab/modules/$$top.log); \
 	done; } | $(RUN_CASES)
 
 # Synthesize the product slice at the slow corner
@@ -138,6 +171,14 @@ synth-tx:
 	@$(call synth_run,kdb_tx,$(TX_F),$(TX_SDC),$(BUILD)/synth_tx,,$(TX_MACROS)) > $(BUILD)/synth_tx/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/synth_tx/synth.log; echo "0 passed, 1 failed"; exit 1; }
 	@$(SYNTH_SUMMARY) $(BUILD)/synth_tx kdb_tx | tee $(BUILD)/synth_tx/summary.txt
+
+# Synthesize the color-flow processor at the slow corner
+synth-cf:
+	@rm -rf $(BUILD)/synth_cf; mkdir -p $(BUILD)/synth_cf
+	@echo "synthesizing kdb_cf, log in $(BUILD)/synth_cf/synth.log"
+	@$(call synth_run,kdb_cf,$(CF_F),$(CF_SDC),$(BUILD)/synth_cf,,$(CF_MACROS)) > $(BUILD)/synth_cf/synth.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/synth_cf/synth.log; echo "0 passed, 1 failed"; exit 1; }
+	@$(SYNTH_SUMMARY) $(BUILD)/synth_cf kdb_cf | tee $(BUILD)/synth_cf/summary.txt
 
 # Place and route the layout slice, check sign-off and prove the routed netlist
 # The proof is a chain: each kept module of the hierarchical netlist against
