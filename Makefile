@@ -57,7 +57,7 @@ include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/form
 TEST_TARGETS := $(UNIT_TESTS) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_TESTS),test-top))
 
 .PHONY: help lint test test-long elab synth synth-tx synth-cf pnr pnr-equiv coverage mutants mutants-ci mutants-draw \
-  mutants-tx mutants-tx-ci mutants-tx-draw ci-tools versions clean
+  mutants-tx mutants-tx-ci mutants-tx-draw mutants-cf mutants-cf-ci mutants-cf-draw ci-tools versions clean
 
 help:
 	@echo "targets: lint test test-long elab synth synth-tx pnr pnr-tx test-gl-tx test-gl-tx-xstart coverage" \
@@ -284,6 +284,18 @@ mutants-tx:
 
 mutants-tx-ci:
 	@$(TX_MUTANT_RUN) --baseline-logs $(BUILD)/logs
+
+# The color-flow processor's own table, run on copies in the build folder
+CF_MUTANT_RUN := python3 dv/mutants/run.py --block cf --build $(BUILD)/cf_mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+
+mutants-cf-draw:
+	@python3 dv/mutants/draw.py --block cf
+
+mutants-cf:
+	@$(CF_MUTANT_RUN) --all
+
+mutants-cf-ci:
+	@$(CF_MUTANT_RUN) --baseline-logs $(BUILD)/logs
 
 ci-tools:
 	@echo $(TEAM_TOOLS) $(VERILATOR) $(SLANG)

@@ -59,6 +59,32 @@ are waived, with their reasons in ``dv/tx/mutants/waivers.txt``.
 
 """
 
+CF_HEADER = """Color-flow processor mutants
+===========================
+
+Every row below is a deliberate test bug: a one-line fault in the RTL of the
+color-flow processor that a test must catch. The rules are those of the
+slice's mutant table. ``dv/mutants/draw.py --block cf`` draws the lines of
+``rtl/cf/`` with ``shuf`` from a fixed seed of the block's own, 15 in control
+logic and 15 in the datapath, and picks each fault from the fixed list in
+``dv/mutants/operators.txt``. The package is not drawn from, because it holds
+only types and constants, and neither is a generated constant table.
+Mutants are applied only to a copy of the tree under the build folder, never
+to the product RTL.
+
+The test of a row is the unit test of its file, and ``test-cf-smoke`` for the
+top level. Run ``make mutants-cf`` for every row or ``make mutants-cf-ci``
+for the rows whose test target is listed in ``dv/cf/mutants/ci_targets.txt``.
+Both print one line per mutant with its id first, and end with
+``N passed, N failed``. A result of ``killed`` means that the named test
+target failed on the mutant, and ``survived`` means that it passed. A build
+error or a wall-clock time-out is never counted as a kill, and is reported as
+``error`` with its reason. Later draws only add rows, and a row leaves the
+table only if it does not build or its line is gone. At most two survivors
+are waived, with their reasons in ``dv/cf/mutants/waivers.txt``.
+
+"""
+
 # Per block: its table, lists, build folder, seed and the RTL it draws from
 # The transmit block adds control words of its own, because the slice's list
 # misses the sequencer's halt, word and state names.
@@ -101,6 +127,29 @@ BLOCKS = {
         ),
         "packages": ["rtl/tx/kdb_tx_pkg.sv"],
         "search": ["rtl/tx", "rtl"],
+    },
+    "cf": {
+        "table": ROOT / "dv/cf/mutants/table.rst",
+        "header": CF_HEADER,
+        "ci_targets": ROOT / "dv/cf/mutants/ci_targets.txt",
+        "waivers": ROOT / "dv/cf/mutants/waivers.txt",
+        "build": ROOT / "build/cf_mutants",
+        "seed": "kdb-cf-mutants",
+        "rtl": "rtl/cf/kdb_cf*.sv",
+        "excluded": {"kdb_cf_pkg.sv"},
+        "units": "dv/cf/unit/*/unit.mk",
+        "default_test": "test-cf-smoke",
+        "generic_words": re.compile(
+            r"state|count|cnt|valid|ready|flag|busy|done|start|first|last|full|empty|ptr|pointer|"
+            r"pending|mark|\btag\b|enable|_en\b|\bgo|slot|drop|abort|commit|push|pop|owed|sticky|irq|"
+            r"running|read_only|hit|sel\b|_sel|select"
+        ),
+        "control_words": re.compile(
+            r"credit|claim|release|hold|armed|\bidle|discard|lost|stopped|fault|filling|reading|"
+            r"take|round|firing|beam_open|\brun\b|page_use|write_ok|refuse"
+        ),
+        "packages": ["rtl/cf/kdb_cf_pkg.sv"],
+        "search": ["rtl/cf", "rtl"],
     },
 }
 
