@@ -6,17 +6,39 @@ format, stores each ensemble of firings, removes clutter along slow time with
 a programmable matrix filter, forms the lag-zero and lag-one
 autocorrelations, sums them over a few gates in depth, and delivers
 velocity, power and variance for every gate. It is usable alone, with no
-slice and no transmit sequencer. The top module is ``kdb_cf``. The register
-map is in :doc:`cf_registers` and the arithmetic of every output bit in
+slice and no transmit sequencer. The top module is ``kdb_cf``.
+
+This document specifies what you see at the ports and registers, clock by
+clock, so that you can predict every output beat from the input beats and
+the register writes. The register map with every field and reset value is
+in :doc:`cf_registers`, and the arithmetic of every output bit is in
 :doc:`cf_datapath`.
 
 Clock and reset
 ---------------
 
 The block has one clock (``clk``, 400 MHz, the slice's clock) and one
-asynchronous active-low reset (``rst_n``), asserted at once and released
-through a two-stage synchronizer. While the block is in reset
-``s_axis_tready``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are low.
+asynchronous active-low reset (``rst_n``). Every other input is synchronous
+to ``clk``. Reset is asserted at once and released through a two-stage
+synchronizer, so the block leaves reset at the second rising edge of ``clk``
+after ``rst_n`` is sampled high.
+
+While the block is in reset, including those two cycles, ``s_axis_tready``,
+``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are low, so no port
+accepts or offers a transfer.
+
+Reset returns every register, flag and counter to its reset value and both
+filter pages to zero, frees both buffers, empties the output FIFO and drops
+every gate in flight. A beat that was offered and not yet accepted is
+neither taken nor counted. The content of the buffers is not cleared, but
+no buffer is read before it has been written again. After a reset the block
+is idle with ``CTRL.run`` at 0, and you must rewrite the settings, the
+threshold and both filter pages.
+
+From the first cycle after the block leaves reset it behaves as in any idle
+cycle. An APB access whose setup phase falls in that cycle completes
+normally with the one wait state of every access, and a beat offered in
+that cycle is accepted and discarded as an idle beat.
 
 Ports
 -----
@@ -111,3 +133,385 @@ Ports
      - out
      - 1
      - Any flag set whose ``IRQ_MASK`` bit is set
+
+The top takes the configuration struct ``CFG`` (``kdb_cf_cfg_t``) and the
+structs that pass between its units as type parameters. The product
+configuration holds 16,384 beats per buffer, 16 filter lanes (M up to 16)
+and a 64-beat output FIFO, and ``CONFIG`` reads these values back.
+
+APB4
+----
+
+The register file is an APB4 completer on ``clk`` with a 12-bit byte
+address. Every access takes exactly one wait state: ``pready`` is low in the
+first cycle of the access phase and high in the second, together with
+``prdata`` and ``pslverr``. A write takes effect at the end of the cycle in
+which ``pready`` is high. A read returns the value that the register held in
+the first cycle of the access phase. ``pprot`` is ignored.
+
+An access fails, answers with ``pslverr`` and changes nothing when:
+
+* its address is unmapped (see :doc:`cf_registers`), which includes every
+  address whose bits 1:0 are not zero,
+* it is a write with ``pstrb`` other than 4'b1111,
+* it is a write to a read-only register,
+* it is a write to ``SHAPE``, ``GATES`` or ``HOLD`` while ``CTRL.run`` is 1
+  or ``STATUS.idle`` is 0,
+* it writes 1 to ``CTRL.run`` with a setting out of range (see
+  `Settings`_), which also sets ``FLAGS.settings``,
+* it writes a coefficient of a locked filter page (see `Filter pages`_),
+  which also sets ``FLAGS.page``.
+
+Throughout this document, w is the cycle in which ``pready`` is high for a
+write. The register file presents the new value of a setting, of
+``CTRL.run``, ``PAGE_SEL`` or ``THRESHOLD`` to the datapath from cycle
+w + 1.
+
+Streams
+-------
+
+Input beats
+~~~~~~~~~~~
+
+The input is the slice's output stream. A beat is taken in a cycle in which
+``s_axis_tvalid`` and ``s_axis_tready`` are both high. ``tdata`` holds I in
+bits 15:0 and Q in bits 31:16, both signed. ``tid`` names the beam b. A
+beam's line is D beats, the first with ``tuser[0]`` set and the last with
+``tlast`` set, and a line that the sender marks as damaged carries
+``tuser[1]`` on its last beat. The lines of the B beams of one firing may
+arrive interleaved beat by beat, as the slice sends them, or one whole line
+after another, in any beam order.
+
+Ensemble order
+~~~~~~~~~~~~~~
+
+An ensemble is N rounds of L line positions. Firing f = n·L + l of an
+ensemble (round n = 0 to N − 1 outer, line position l = 0 to L − 1 inner)
+is one line of each of the B beams. Beam b of line position l fills slot
+s = l·B + b, so an ensemble has S = L·B slots, and gate g of that line is
+sample x_n of gate g of slot s. Gates count from 0 at the line's first
+beat. The ensemble must fit one buffer: N·L·B·D must not exceed
+``CONFIG.capacity``.
+
+The stream carries no line number, so the block counts firings. A firing is
+complete when the line of every one of its B beams has ended. The next beat
+then belongs to the next firing, and the firing after the last of an
+ensemble is firing 0 of the next ensemble.
+
+Output beats
+~~~~~~~~~~~~
+
+Every gate of every slot of a delivered ensemble leaves as one beat, in the
+order slot 0 to S − 1 outer and gate 0 to D − 1 inner, so an ensemble gives
+exactly S·D beats. Ensembles leave in the order in which they were
+completed, and a beat leaves in a cycle in which ``m_axis_tvalid`` and
+``m_axis_tready`` are both high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``tdata[15:0]``
+     - Velocity, signed, −32,768 standing for −π
+   * - ``tdata[31:16]``
+     - Power, unsigned Q6.10, log2 of the mean \|y\|² in input LSB²
+   * - ``tdata[47:32]``
+     - Variance, unsigned Q0.16
+   * - ``tdata[48]``
+     - Zero flag, R0 = 0
+   * - ``tdata[49]``
+     - Below flag, power below the ensemble's threshold
+   * - ``tdata[50]``
+     - Fault flag, the slot's fault bit
+   * - ``tdata[63:51]``
+     - 0
+   * - ``tid``
+     - Slot s
+   * - ``tuser[0]``
+     - Gate 0 of a slot
+   * - ``tuser[1]``
+     - Gate 0 of slot 0, the first beat of an ensemble
+   * - ``tlast``
+     - Gate D − 1 of a slot
+
+The values of every field are defined in :doc:`cf_datapath`. ``tdata``,
+``tid``, ``tuser`` and ``tlast`` hold still while ``m_axis_tvalid`` is high
+and ``m_axis_tready`` is low.
+
+Settings
+--------
+
+An ensemble is shaped by N (``SHAPE.rounds``), M (``SHAPE.rows``), L
+(``SHAPE.lines``), B (``SHAPE.beams``), D (``GATES.gates``), W
+(``GATES.window``), the filter page (``PAGE_SEL``) and the power threshold
+(``THRESHOLD``). Each is sampled when the first beat of an ensemble is
+written to its buffer, and the ensemble uses those values to its last
+output beat, whatever you write later.
+
+You write ``SHAPE``, ``GATES`` and ``HOLD`` only while the block is idle
+with ``CTRL.run`` at 0. ``PAGE_SEL`` and ``THRESHOLD`` can be written at
+any time and apply from the next ensemble whose first beat is written in
+cycle w + 1 or later.
+
+A write of 1 to ``CTRL.run`` fails with ``pslverr`` and sets
+``FLAGS.settings`` when any of these holds:
+
+* N outside 2 to 16,
+* M outside 2 to N, or above ``CONFIG.lanes``,
+* L outside 1 to 8,
+* B outside 1 to 4,
+* D outside 8 to 1,024,
+* W outside 1 to 8,
+* N·L·B·D above ``CONFIG.capacity``.
+
+A write of 0 to ``CTRL.run`` always succeeds.
+
+Operation
+---------
+
+Arming
+~~~~~~
+
+You load the settings, the threshold and the filter page while the block is
+idle, and then write 1 to ``CTRL.run``. From cycle w + 1 the block is armed
+(``STATUS.armed``). It accepts and discards every beat, counting each in
+``BEATS_IDLE`` with ``FLAGS.idle_beat``, until a beat of beam 0 with
+``tuser[0]`` set. That beat starts round 0 of line position 0 of a new
+ensemble and is its first written beat.
+
+Because the stream carries no line number, the first ensemble is aligned
+with the transmit order only if no line is in flight when RUN is set. You
+must therefore set ``CTRL.run`` before the transmit sequence starts, with
+the stream quiet. The same rule holds whenever you arm the block again.
+
+Filling and reading
+~~~~~~~~~~~~~~~~~~~
+
+The block has two buffers of ``CONFIG.capacity`` beats. Each is in one of
+four states, shown in ``STATUS.buffer0`` and ``STATUS.buffer1``: free,
+filling, full or reading. An ensemble starts filling a free buffer at its
+first written beat, taking buffer 0 when both are free. It becomes full
+when its last firing is complete, and its slot fault bits are final then.
+The reader takes the oldest full buffer as soon as it is not reading the
+other one, reads it, and frees it at its last read. Meanwhile the next
+ensemble fills the other buffer.
+
+The ensemble after a complete one starts at the next beat that is a line's
+first beat, of any beam. When no buffer is free at that beat, the block
+holds ``s_axis_tready`` low (``STATUS.holding``) with the beat waiting,
+until a buffer is freed or for ``HOLD`` cycles, whichever comes first. If
+a buffer is freed within ``HOLD`` cycles, the ensemble starts there and
+nothing is lost. Otherwise the block discards the whole ensemble
+(``STATUS.discarding``): it accepts its beats without storing them, still
+counting its firings, and at its end counts it in ``ENS_LOST`` and sets
+``FLAGS.lost``. The ensemble after it is treated like any other. With
+``HOLD`` at 0 an ensemble that finds no free buffer is discarded at once.
+Set ``HOLD`` below the number of cycles that the sender can absorb, so that
+the block never overflows the sender's FIFO (the slice's output FIFO holds
+2,048 beats).
+
+A stalled output thus costs whole ensembles, never the firing order.
+Nothing that has reached a buffer is lost. When ``m_axis_tready`` is low for
+long, the output FIFO fills, the reader waits, and the flow resumes when
+``m_axis_tready`` returns.
+
+Line shape errors
+~~~~~~~~~~~~~~~~~
+
+Each slot of an ensemble has one fault bit, cleared when the ensemble
+starts. The fault flag of every output beat of the slot is that bit. A
+beam's line ends at its ``tlast`` beat, or when a later rule ends it. Beats
+up to the D-th of a line are written as they come. Zero fill writes the
+remaining gates of a line as zero, one gate a cycle, with
+``s_axis_tready`` low, and the beat that caused it waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - Case
+     - Outcome
+     - Counted
+   * - Line with ``tuser[1]`` on its ``tlast`` beat
+     - Stored as it is, slot fault bit set
+     - ``LINES_MARKED``, ``FLAGS.marked_line``
+   * - Line whose ``tlast`` comes before its D-th beat
+     - Its remaining gates are zero-filled, slot fault bit set
+     - ``LINES_SHORT``, ``FLAGS.short_line``
+   * - Line with beats past its D-th
+     - The beats after the D-th, up to and including the line's ``tlast``,
+       are accepted and not written. Slot fault bit set
+     - ``LINES_LONG``, ``FLAGS.long_line``
+   * - A beat with ``tuser[0]`` of a beam whose line in this firing has
+       already started or ended, before every beam of the firing ended
+     - The firing is closed: every open or missing line of it is
+       zero-filled to D gates and its slot fault bit set. The beat then
+       starts the next firing
+     - ``FLAGS.closed``, and ``LINES_FILLED`` once per zero-filled line
+   * - A beat of a beam with no open line and no ``tuser[0]``
+     - Dropped
+     - ``BEATS_DROPPED``, ``FLAGS.no_start``
+   * - A beat with ``tid`` of B or more
+     - Dropped
+     - ``BEATS_DROPPED``, ``FLAGS.tid``
+   * - The first beat of an ensemble while no buffer is free
+     - ``s_axis_tready`` low for up to ``HOLD`` cycles, then the whole
+       ensemble discarded with its firings counted
+     - ``ENS_LOST``, ``FLAGS.lost``
+   * - ``CTRL.run`` cleared
+     - See `Stopping`_
+     - ``ENS_STOPPED``, ``FLAGS.stopped``
+   * - Any beat while the block is idle or armed and waiting for beam 0
+     - Accepted and discarded
+     - ``BEATS_IDLE``, ``FLAGS.idle_beat``
+
+A line can match two rows (a short line that is also marked). It is then
+counted in both. A beat that starts a firing while an earlier line of the
+same beam is still open also ends that line, and it counts as short when
+it had fewer than D beats. A dropped beat changes no line and no firing.
+
+A firing that is missing whole from the stream cannot be told apart from
+the next one, so such a loss shifts the order of every later ensemble, with
+no flag. The slice loses a line whole only on errors that it flags itself
+(a trigger that finds no descriptor or a full line table, a line aborted
+before its first output, a line dropped while its output FIFO owes
+terminations). After any of them you must recover as follows:
+
+#. Stop the transmit sequence.
+#. Write 0 to ``CTRL.run`` and wait until the stream is quiet and
+   ``STATUS.idle`` reads 1.
+#. Write 1 to ``CTRL.run``, then start the transmit sequence again.
+
+Stopping
+~~~~~~~~
+
+A write of 0 to ``CTRL.run`` reaches the datapath in cycle w + 1. From then
+on:
+
+* the ensemble being filled, if any, is discarded and counted in
+  ``ENS_STOPPED`` with ``FLAGS.stopped``, and its buffer is freed,
+* an ensemble waiting at its first beat in the hold-off is not started, and
+  its beat is accepted as an idle beat,
+* an ensemble being discarded after the hold-off stops being discarded, and
+  its remaining beats are idle beats,
+* every full ensemble and the one being read are read and delivered whole,
+* every beat is accepted and discarded as an idle beat.
+
+``STATUS.idle`` reads 1 once ``CTRL.run`` is 0, both buffers are free and
+the last beat of the last delivered ensemble has left the output.
+
+Counters and flags
+~~~~~~~~~~~~~~~~~~
+
+Every flag of ``FLAGS`` is sticky and cleared by writing 1 to its bit.
+``irq`` is high in cycle c + 1 when any bit of ``FLAGS`` and ``IRQ_MASK``
+is set in cycle c, so it follows a write to either register by one cycle.
+Every counter stops at 2^32 − 1. ``ENS_DELIVERED`` counts an ensemble, and
+``FLAGS.delivered`` is set, in the cycle after the last beat of the
+ensemble left the output.
+
+Filter pages
+------------
+
+Each of the two pages holds a 16 by 16 matrix of signed Q2.14
+coefficients, H[m][n] at entry 16n + m. An ensemble uses rows 0 to M − 1
+and columns 0 to N − 1 of the page that ``PAGE_SEL`` named when its first
+beat was written.
+
+A page is in use from the cycle in which the first beat of an ensemble
+that names it is written, until the cycle in which the filter takes its
+last column for that ensemble's last gate. A discarded ensemble stops
+using its page in the cycle it is discarded. ``STATUS.page_busy`` shows
+the pages in use. A page is locked in cycle w when:
+
+* it is in use in cycle w − 1 or becomes in use in cycle w, or
+* ``CTRL.run`` is 1 in cycle w and ``PAGE_SEL`` names it.
+
+A coefficient write to a locked page fails with ``pslverr``, sets
+``FLAGS.page`` and changes nothing. Reads always succeed. To change the
+filter while running, write the page that is not selected, wait until its
+``STATUS.page_busy`` bit is 0, and then switch ``PAGE_SEL`` to it.
+
+Timing
+------
+
+The figures below hold with ``m_axis_tready`` high.
+
+Pipeline depth
+~~~~~~~~~~~~~~
+
+The latency from the cycle in which an ensemble's last beat is accepted to
+the cycle in which its first output beat is offered on ``m_axis_tvalid``
+is fixed for given settings. It is
+
+  T = N·(1 + ⌈(W − 1)/2⌉) + M + T_0
+
+cycles when the reader is idle at that time. The first N·(1 + ⌈(W − 1)/2⌉)
+cycles read the gates that the window of gate 0 needs, the M cycles move
+the filter outputs of a gate on one per cycle, and T_0 is the fixed depth
+of the handover, the memory and the pipeline. ``make test-cf-top`` measures
+T_0, which has not been measured yet.
+
+A gate is in flight from the cycle the reader starts it until its beat
+enters the output FIFO, so up to F_0 / N gates are in flight, where F_0 is
+the depth in cycles from a gate's first read to its beat entering the FIFO.
+The reader starts a gate only with a credit, one per free FIFO entry not
+yet claimed. At N = 2 the gates in flight must fit the 64-entry FIFO, so
+that the credits never hold back the reader while the output is ready.
+
+Hold-off at a handover
+~~~~~~~~~~~~~~~~~~~~~~
+
+An ensemble of S slots takes N·S·D cycles to arrive at one beat a cycle,
+and the reader takes N·S·(D + ⌈(W − 1)/2⌉) cycles to read it, because it
+leaves ⌈(W − 1)/2⌉ gate slots free after every line for the window's tail.
+With back-to-back ensembles at one beat a cycle, ensemble k + 2 finds no
+free buffer at its first beat while ensemble k is still being read, and
+``s_axis_tready`` is low at that beat for
+
+  H = N·S·⌈(W − 1)/2⌉ + H_0
+
+cycles, where H_0 is the fixed handover latency. H does not grow from one
+ensemble to the next, and ensembles 0 and 1 are not held off. Set ``HOLD``
+to at least H to lose no ensemble at that rate. ``make test-cf-top``
+measures H_0, which has not been measured yet.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Meeting
+     - Outcome
+   * - Coefficient write in the cycle in which its page is released
+     - The page is still in use in that cycle, so the write fails. A write
+       with w in the next cycle or later succeeds, unless the page is
+       locked again.
+   * - Coefficient write in the cycle in which its page is claimed
+     - The write fails.
+   * - Claim and release of one page in one cycle, or releases from the
+       ingest and from the filter in one cycle
+     - Each is counted. The page stays in use while any ensemble uses it.
+   * - ``CTRL.run`` cleared in the cycle in which an ensemble becomes full
+     - The clear reaches the datapath in w + 1. An ensemble whose last
+       firing is complete in cycle w or earlier is delivered. An ensemble
+       with any beat still to come at w + 1 is discarded and counted in
+       ``ENS_STOPPED``.
+   * - ``CTRL.run`` cleared at an ensemble's first beat
+     - A first beat accepted in cycle w or earlier starts an ensemble, which
+       the clear then discards. A first beat accepted in w + 1 or later is
+       an idle beat.
+   * - ``SHAPE``, ``GATES`` or ``HOLD`` written while not idle
+     - The write fails and changes nothing. No flag is set.
+   * - ``PAGE_SEL`` or ``THRESHOLD`` written in the cycle of an ensemble's
+       first written beat
+     - The ensemble takes the old value. The next ensemble takes the new
+       one.
+   * - Flag set and write-one-to-clear in one cycle
+     - The flag stays set.
+   * - Counter increment in the cycle of a read
+     - The read returns the value in the first cycle of the access phase.
