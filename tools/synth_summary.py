@@ -23,7 +23,16 @@ TX_UNITS = (
     ("delay calculator", ("u_delay_calc",)),
     ("fire", ("u_fire",)),
 )
-UNITS_BY_TOP = {"kdb_tx": TX_UNITS, "kdb_tx_layout": TX_UNITS}
+CF_UNITS = (
+    ("register file and filter pages", ("u_regs",)),
+    ("ingest", ("u_ingest",)),
+    ("ensemble memory", ("u_ens_mem",)),
+    ("clutter filter", ("u_clutter",)),
+    ("autocorrelation", ("u_autocorr",)),
+    ("estimator", ("u_estimate",)),
+    ("output", ("u_out",)),
+)
+UNITS_BY_TOP = {"kdb_tx": TX_UNITS, "kdb_tx_layout": TX_UNITS, "kdb_cf": CF_UNITS}
 UNITS = SLICE_UNITS
 OTHER = "reset and top level"
 FLOP = re.compile(r"(ASYNC_)?DFF|SDF")
