@@ -35,10 +35,11 @@ no buffer is read before it has been written again. After a reset the block
 is idle with ``CTRL.run`` at 0, and you must rewrite the settings, the
 threshold and both filter pages.
 
-From the first cycle after the block leaves reset it behaves as in any idle
-cycle. An APB access whose setup phase falls in that cycle completes
-normally with the one wait state of every access, and a beat offered in
-that cycle is accepted and discarded as an idle beat.
+An APB access whose setup phase falls in the first cycle after the block
+leaves reset completes normally with the one wait state of every access.
+``s_axis_tready`` comes from a flop and rises in the second cycle after the
+block leaves reset, so a beat offered in the first cycle waits one cycle and
+is then accepted and discarded as an idle beat.
 
 Ports
 -----
@@ -246,14 +247,15 @@ Settings
 An ensemble is shaped by N (``SHAPE.rounds``), M (``SHAPE.rows``), L
 (``SHAPE.lines``), B (``SHAPE.beams``), D (``GATES.gates``), W
 (``GATES.window``), the filter page (``PAGE_SEL``) and the power threshold
-(``THRESHOLD``). Each is sampled when the first beat of an ensemble is
-written to its buffer, and the ensemble uses those values to its last
-output beat, whatever you write later.
+(``THRESHOLD``). Each is sampled in the start cycle of an ensemble, which
+is the cycle in which its first beat is accepted, or the cycle in which a
+hold-off ends with a free buffer (see `Filling and reading`_). The ensemble
+uses those values to its last output beat, whatever you write later.
 
 You write ``SHAPE``, ``GATES`` and ``HOLD`` only while the block is idle
 with ``CTRL.run`` at 0. ``PAGE_SEL`` and ``THRESHOLD`` can be written at
-any time and apply from the next ensemble whose first beat is written in
-cycle w + 1 or later.
+any time and apply from the next ensemble whose start cycle is w + 1 or
+later.
 
 A write of 1 to ``CTRL.run`` fails with ``pslverr`` and sets
 ``FLAGS.settings`` when any of these holds:
@@ -292,7 +294,7 @@ Filling and reading
 The block has two buffers of ``CONFIG.capacity`` beats. Each is in one of
 four states, shown in ``STATUS.buffer0`` and ``STATUS.buffer1``: free,
 filling, full or reading. An ensemble starts filling a free buffer at its
-first written beat, taking buffer 0 when both are free. It becomes full
+start cycle, taking buffer 0 when both are free. It becomes full
 when its last firing is complete, and its slot fault bits are final then.
 The reader takes the oldest full buffer as soon as it is not reading the
 other one, reads it, and frees it at its last read. Meanwhile the next
@@ -300,10 +302,10 @@ ensemble fills the other buffer.
 
 The ensemble after a complete one starts at the next beat that is a line's
 first beat, of any beam. When no buffer is free at that beat, the block
-holds ``s_axis_tready`` low (``STATUS.holding``) with the beat waiting,
-until a buffer is freed or for ``HOLD`` cycles, whichever comes first. If
-a buffer is freed within ``HOLD`` cycles, the ensemble starts there and
-nothing is lost. Otherwise the block discards the whole ensemble
+accepts the beat, keeps it, and then holds ``s_axis_tready`` low
+(``STATUS.holding``) until a buffer is freed or for at most ``HOLD``
+cycles. If a buffer is freed in time, the ensemble starts there and nothing
+is lost. Otherwise the block discards the whole ensemble
 (``STATUS.discarding``): it accepts its beats without storing them, still
 counting its firings, and at its end counts it in ``ENS_LOST`` and sets
 ``FLAGS.lost``. The ensemble after it is treated like any other. With
@@ -357,8 +359,9 @@ remaining gates of a line as zero, one gate a cycle, with
      - Dropped
      - ``BEATS_DROPPED``, ``FLAGS.tid``
    * - The first beat of an ensemble while no buffer is free
-     - ``s_axis_tready`` low for up to ``HOLD`` cycles, then the whole
-       ensemble discarded with its firings counted
+     - The beat is accepted and ``s_axis_tready`` held low after it for up
+       to ``HOLD`` cycles, then the whole ensemble is discarded with its
+       firings counted
      - ``ENS_LOST``, ``FLAGS.lost``
    * - ``CTRL.run`` cleared
      - See `Stopping`_
@@ -408,9 +411,9 @@ Counters and flags
 Every flag of ``FLAGS`` is sticky and cleared by writing 1 to its bit.
 ``irq`` is high in cycle c + 1 when any bit of ``FLAGS`` and ``IRQ_MASK``
 is set in cycle c, so it follows a write to either register by one cycle.
-Every counter stops at 2^32 − 1. ``ENS_DELIVERED`` counts an ensemble, and
-``FLAGS.delivered`` is set, in the cycle after the last beat of the
-ensemble left the output.
+Every counter stops at 2^32 − 1. When the last beat of an ensemble leaves
+the output in cycle p, ``ENS_DELIVERED`` and ``FLAGS.delivered`` read the
+new value from cycle p + 3, and ``irq`` can rise in p + 4.
 
 Filter pages
 ------------
@@ -420,14 +423,18 @@ coefficients, H[m][n] at entry 16n + m. An ensemble uses rows 0 to M − 1
 and columns 0 to N − 1 of the page that ``PAGE_SEL`` named when its first
 beat was written.
 
-A page is in use from the cycle in which the first beat of an ensemble
-that names it is written, until the cycle in which the filter takes its
-last column for that ensemble's last gate. A discarded ensemble stops
-using its page in the cycle it is discarded. ``STATUS.page_busy`` shows
-the pages in use. A page is locked in cycle w when:
+A page is in use from the cycle after the start cycle of an ensemble that
+names it, up to and including the cycle in which the filter takes its last
+column for that ensemble's last gate. An ensemble discarded because RUN was
+cleared stops using its page one cycle after it is discarded.
+``STATUS.page_busy`` shows the pages in use. A page is locked in cycle w
+when:
 
-* it is in use in cycle w − 1 or becomes in use in cycle w, or
+* it is in use in cycle w, or
 * ``CTRL.run`` is 1 in cycle w and ``PAGE_SEL`` names it.
+
+Because the start cycle samples ``PAGE_SEL`` while ``CTRL.run`` is 1, the
+page of an ensemble is locked from its start cycle onward.
 
 A coefficient write to a locked page fails with ``pslverr``, sets
 ``FLAGS.page`` and changes nothing. Reads always succeed. To change the
@@ -442,41 +449,43 @@ The figures below hold with ``m_axis_tready`` high.
 Pipeline depth
 ~~~~~~~~~~~~~~
 
-The latency from the cycle in which an ensemble's last beat is accepted to
-the cycle in which its first output beat is offered on ``m_axis_tvalid``
-is fixed for given settings. It is
+When the reader is idle as an ensemble completes, the latency from the
+cycle in which its last beat is accepted to the cycle in which its first
+output beat is offered on ``m_axis_tvalid`` is
 
-  T = N·(1 + ⌈(W − 1)/2⌉) + M + T_0
+  T = N·(1 + ⌈(W − 1)/2⌉) + M + 48
 
-cycles when the reader is idle at that time. The first N·(1 + ⌈(W − 1)/2⌉)
-cycles read the gates that the window of gate 0 needs, the M cycles move
-the filter outputs of a gate on one per cycle, and T_0 is the fixed depth
-of the handover, the memory and the pipeline. ``make test-cf-top`` measures
-T_0, which has not been measured yet.
+cycles. The first N·(1 + ⌈(W − 1)/2⌉) cycles read the gates that the
+window of gate 0 needs, the M cycles move the filter outputs of a gate on
+one per cycle, and 48 cycles are the fixed depth of the handover, the
+memory, the autocorrelation, the estimator and the output FIFO. An
+ensemble that completes while the reader is still reading the one before
+waits for it, so its latency is longer. ``make test-cf-smoke`` measures T
+and checks it against this formula.
 
-A gate is in flight from the cycle the reader starts it until its beat
-enters the output FIFO, so up to F_0 / N gates are in flight, where F_0 is
-the depth in cycles from a gate's first read to its beat entering the FIFO.
-The reader starts a gate only with a credit, one per free FIFO entry not
-yet claimed. At N = 2 the gates in flight must fit the 64-entry FIFO, so
-that the credits never hold back the reader while the output is ready.
+The reader starts a gate only with a credit. It holds one credit for each
+of the 64 FIFO entries, spends one at the start of each gate, and gets it
+back when the gate's beat leaves the output. At N = 2, with the output
+ready, at most 29 gates hold a credit (W = 8, M = 2, measured by
+``make test-cf-smoke`` as 35 credits left at the least), so the credits
+never hold back the reader while the output is ready.
 
 Hold-off at a handover
 ~~~~~~~~~~~~~~~~~~~~~~
 
-An ensemble of S slots takes N·S·D cycles to arrive at one beat a cycle,
-and the reader takes N·S·(D + ⌈(W − 1)/2⌉) cycles to read it, because it
-leaves ⌈(W − 1)/2⌉ gate slots free after every line for the window's tail.
-With back-to-back ensembles at one beat a cycle, ensemble k + 2 finds no
-free buffer at its first beat while ensemble k is still being read, and
-``s_axis_tready`` is low at that beat for
+An ensemble of S slots arrives in N·S·D cycles at one beat a cycle. The
+reader leaves ⌈(W − 1)/2⌉ gate slots of N cycles free after every line for
+the window's tail, and frees the buffer at its last read, before the tail
+of the last line. With back-to-back ensembles at one beat a cycle, ensemble
+k + 2 finds no free buffer at its first beat while ensemble k is still
+being read, and ``s_axis_tready`` is low after that beat for
 
-  H = N·S·⌈(W − 1)/2⌉ + H_0
+  H = N·(S − 1)·⌈(W − 1)/2⌉ + 2
 
-cycles, where H_0 is the fixed handover latency. H does not grow from one
-ensemble to the next, and ensembles 0 and 1 are not held off. Set ``HOLD``
-to at least H to lose no ensemble at that rate. ``make test-cf-top``
-measures H_0, which has not been measured yet.
+cycles, where 2 is the fixed handover latency. H does not grow from one
+ensemble to the next, and ensembles 0 and 1 of a run are not held off. Set
+``HOLD`` to at least H to lose no ensemble at that rate. ``make
+test-cf-smoke`` measures H and checks it against this formula.
 
 Requests that meet
 ------------------
@@ -491,15 +500,17 @@ Requests that meet
      - The page is still in use in that cycle, so the write fails. A write
        with w in the next cycle or later succeeds, unless the page is
        locked again.
-   * - Coefficient write in the cycle in which its page is claimed
-     - The write fails.
+   * - Coefficient write in the cycle after the start cycle of an ensemble
+       that names the page
+     - The write fails, as in every cycle from the start cycle onward.
    * - Claim and release of one page in one cycle, or releases from the
        ingest and from the filter in one cycle
      - Each is counted. The page stays in use while any ensemble uses it.
    * - ``CTRL.run`` cleared in the cycle in which an ensemble becomes full
      - The clear reaches the datapath in w + 1. An ensemble whose last
        firing is complete in cycle w or earlier is delivered. An ensemble
-       with any beat still to come at w + 1 is discarded and counted in
+       whose last firing is not complete by cycle w, including one whose
+       last line is still being zero-filled, is discarded and counted in
        ``ENS_STOPPED``.
    * - ``CTRL.run`` cleared at an ensemble's first beat
      - A first beat accepted in cycle w or earlier starts an ensemble, which
@@ -507,8 +518,8 @@ Requests that meet
        an idle beat.
    * - ``SHAPE``, ``GATES`` or ``HOLD`` written while not idle
      - The write fails and changes nothing. No flag is set.
-   * - ``PAGE_SEL`` or ``THRESHOLD`` written in the cycle of an ensemble's
-       first written beat
+   * - ``PAGE_SEL`` or ``THRESHOLD`` written with w the start cycle of an
+       ensemble
      - The ensemble takes the old value. The next ensemble takes the new
        one.
    * - Flag set and write-one-to-clear in one cycle
