@@ -1,0 +1,216 @@
+// Color-flow axial window
+
+module kdb_cf_autocorr_window
+  import kdb_cf_pkg::*;
+#(
+    parameter type tag_t  = kdb_cf_tag_t,
+    parameter type corr_t = kdb_cf_corr_t
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  gate_valid_i,
+    input  logic signed [R_W-1:0] gate_r0_i,
+    input  logic signed [R_W-1:0] gate_re_i,
+    input  logic signed [R_W-1:0] gate_im_i,
+    input  tag_t                  gate_tag_i,
+    output corr_t                 corr_o,
+    output logic                  busy_o
+);
+
+  localparam int TAIL_MAX = WINDOW_MAX / 2;
+  localparam int TAIL_W = $clog2(TAIL_MAX + 1);
+  localparam int INDEX_W = $clog2(WINDOW_MAX + 1);
+  localparam int OLDEST_W = $clog2(WINDOW_MAX);
+
+  typedef logic signed [R_W-1:0] sum_t;
+
+  // Window of the line, taken from its first gate
+  logic [W_W-1:0] window_q;
+  logic [W_W-1:0] window;
+  logic [TAIL_W-1:0] tail;
+  logic [OLDEST_W-1:0] oldest;
+  logic line_start;
+
+  assign line_start = gate_valid_i && gate_tag_i.line_first;
+  assign window = line_start ? gate_tag_i.window : window_q;
+  assign tail = TAIL_W'(window >> 1);
+  assign oldest = OLDEST_W'(window - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_q <= W_W'(1);
+    end else if (line_start) begin
+      window_q <= gate_tag_i.window;
+    end
+  end
+
+  // Step through the line's tail after its last gate
+  // A tail step is a gate with zero sums. Steps come at most every second
+  // cycle, because the window sum takes two cycles to update.
+  logic [TAIL_W-1:0] tail_left_q;
+  logic tail_wait_q;
+  logic tail_step;
+  logic step;
+
+  assign tail_step = tail_left_q != '0 && !tail_wait_q;
+  assign step = gate_valid_i || tail_step;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_left_q <= '0;
+      tail_wait_q <= 1'b0;
+    end else if (gate_valid_i && gate_tag_i.line_last) begin
+      tail_left_q <= tail;
+      tail_wait_q <= 1'b1;
+    end else if (tail_left_q != '0) begin
+      tail_wait_q <= !tail_wait_q;
+      if (tail_step) begin
+        tail_left_q <= tail_left_q - 1'b1;
+      end
+    end
+  end
+
+  // Keep the last gates of the line
+  sum_t [WINDOW_MAX-1:0] r0_q;
+  sum_t [WINDOW_MAX-1:0] re_q;
+  sum_t [WINDOW_MAX-1:0] im_q;
+  logic [WINDOW_MAX-1:0] present_q;
+  tag_t [TAIL_MAX-1:0] tag_q;
+  logic [INDEX_W-1:0] steps_q;
+  logic [COUNT_W-1:0] count_q;
+  sum_t new_r0;
+  sum_t new_re;
+  sum_t new_im;
+  sum_t old_r0;
+  sum_t old_re;
+  sum_t old_im;
+  logic old_present;
+  logic [INDEX_W-1:0] steps;
+  logic [COUNT_W-1:0] count;
+
+  assign new_r0 = gate_valid_i ? gate_r0_i : '0;
+  assign new_re = gate_valid_i ? gate_re_i : '0;
+  assign new_im = gate_valid_i ? gate_im_i : '0;
+  // Drop the gate leaving the window, none before the line's first gate
+  assign old_present = !line_start && present_q[oldest];
+  assign old_r0 = old_present ? r0_q[oldest] : '0;
+  assign old_re = old_present ? re_q[oldest] : '0;
+  assign old_im = old_present ? im_q[oldest] : '0;
+  assign steps = line_start ? '0 : steps_q;
+  assign count = (line_start ? '0 : count_q) + COUNT_W'(gate_valid_i) - COUNT_W'(old_present);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      present_q <= '0;
+      steps_q   <= '0;
+      count_q   <= '0;
+    end else if (step) begin
+      present_q <= {line_start ? '0 : present_q[WINDOW_MAX-2:0], gate_valid_i};
+      steps_q   <= steps == INDEX_W'(WINDOW_MAX) ? steps : steps + 1'b1;
+      count_q   <= count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      r0_q  <= {r0_q[WINDOW_MAX-2:0], new_r0};
+      re_q  <= {re_q[WINDOW_MAX-2:0], new_re};
+      im_q  <= {im_q[WINDOW_MAX-2:0], new_im};
+      tag_q <= {tag_q[TAIL_MAX-2:0], gate_tag_i};
+    end
+  end
+
+  // Form the change of the window sum
+  logic emit_q;
+  logic start_q;
+  logic step_q;
+  logic [COUNT_W-1:0] out_count_q;
+  tag_t out_tag_q;
+  sum_t diff_r0_q;
+  sum_t diff_re_q;
+  sum_t diff_im_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_q <= 1'b0;
+      emit_q <= 1'b0;
+    end else begin
+      step_q <= step;
+      emit_q <= step && steps >= INDEX_W'(tail);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      start_q     <= line_start;
+      out_count_q <= count;
+      out_tag_q   <= tail == '0 ? gate_tag_i : tag_q[tail-1'b1];
+      diff_r0_q   <= new_r0 - old_r0;
+      diff_re_q   <= new_re - old_re;
+      diff_im_q   <= new_im - old_im;
+    end
+  end
+
+  // Add it to the window sum
+  logic valid_q;
+  logic [COUNT_W-1:0] sum_count_q;
+  tag_t sum_tag_q;
+  sum_t sum_r0_q;
+  sum_t sum_re_q;
+  sum_t sum_im_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= emit_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_q) begin
+      sum_r0_q    <= (start_q ? '0 : sum_r0_q) + diff_r0_q;
+      sum_re_q    <= (start_q ? '0 : sum_re_q) + diff_re_q;
+      sum_im_q    <= (start_q ? '0 : sum_im_q) + diff_im_q;
+      sum_count_q <= out_count_q;
+      sum_tag_q   <= out_tag_q;
+    end
+  end
+
+  always_comb begin
+    corr_o       = '0;
+    corr_o.valid = valid_q;
+    corr_o.r0    = sum_r0_q;
+    corr_o.r1_re = sum_re_q;
+    corr_o.r1_im = sum_im_q;
+    corr_o.count = sum_count_q;
+    corr_o.tag   = sum_tag_q;
+  end
+
+  assign busy_o = tail_left_q != '0 || step_q || valid_q;
+
+`ifndef SYNTHESIS
+  a_steps_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) step |=> !step)
+  else $error("window steps in consecutive cycles");
+
+  a_tail_not_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) gate_valid_i |-> tail_left_q == '0)
+  else $error("gate arrived before the previous line's tail left");
+
+  a_window_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_start |-> gate_tag_i.window != '0 && int'(gate_tag_i.window) <= WINDOW_MAX)
+  else $error("window outside 1 to %0d", WINDOW_MAX);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit_q |-> out_count_q != '0 && out_count_q <= COUNT_W'(window_q))
+  else $error("window gate count outside 1 to W");
+
+  a_r0_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> !sum_r0_q[R_W-1])
+  else $error("negative R0 window sum");
+`endif
+
+endmodule
