@@ -129,14 +129,17 @@ every written beat. The start pointer of beam b in firing (n, l) is
 (l·B + b)·D·N + n, formed by adds from D·N, which is computed once when an
 ensemble starts.
 
-A beat is written in the cycle after it is accepted. Zero fill writes one
-beat a cycle with ``s_axis_tready`` low and the next beat waits. The slot
-fault bits of a buffer are final when the buffer becomes full and go to the
-reader with it.
+An accepted beat is registered, classified in the next cycle and written
+in the second cycle after it is accepted. A skid register behind the input
+register keeps a beat that cannot be taken at once, so a beat accepted
+while the one before it waits is not lost. Zero fill writes one beat a
+cycle with ``s_axis_tready`` low, and the waiting beats stay queued. The
+slot fault bits of a buffer are final when the buffer becomes full and go
+to the reader with it.
 
 The first written beat of an ensemble samples the settings and claims the
 page. When it finds no free buffer the ingest holds ``s_axis_tready`` low
-with the beat waiting, for at most HOLD cycles, then accepts and discards
+with the beat queued, for at most HOLD cycles, then accepts and discards
 every beat of that ensemble while still counting its firings. HOLD = 0
 discards at once.
 

@@ -183,6 +183,12 @@ beam's line is D beats, the first with ``tuser[0]`` set and the last with
 arrive interleaved beat by beat, as the slice sends them, or one whole line
 after another, in any beam order.
 
+Each accepted beat is registered and takes effect one cycle later: the
+block classifies it, writes it, ends its line or starts its ensemble in the
+cycle after the one in which it was accepted, with ``CTRL.run`` and the
+settings of that later cycle. In this document a line ends, and a firing is
+complete, in that later cycle.
+
 Ensemble order
 ~~~~~~~~~~~~~~
 
@@ -248,7 +254,8 @@ An ensemble is shaped by N (``SHAPE.rounds``), M (``SHAPE.rows``), L
 (``SHAPE.lines``), B (``SHAPE.beams``), D (``GATES.gates``), W
 (``GATES.window``), the filter page (``PAGE_SEL``) and the power threshold
 (``THRESHOLD``). Each is sampled in the start cycle of an ensemble, which
-is the cycle in which its first beat is accepted, or the cycle in which a
+is the cycle after the one in which its first beat is accepted, or the
+cycle in which a
 hold-off ends with a free buffer (see `Filling and reading`_). The ensemble
 uses those values to its last output beat, whatever you write later.
 
@@ -302,9 +309,10 @@ ensemble fills the other buffer.
 
 The ensemble after a complete one starts at the next beat that is a line's
 first beat, of any beam. When no buffer is free at that beat, the block
-accepts the beat, keeps it, and then holds ``s_axis_tready`` low
-(``STATUS.holding``) until a buffer is freed or for at most ``HOLD``
-cycles. If a buffer is freed in time, the ensemble starts there and nothing
+accepts the beat and keeps it. ``s_axis_tready`` stays high in the next
+cycle, so one more beat can be accepted and kept, and is then low
+(``STATUS.holding``) from the second cycle after the first beat was
+accepted until a buffer is freed or for at most ``HOLD`` cycles. If a buffer is freed in time, the ensemble starts there and nothing
 is lost. Otherwise the block discards the whole ensemble
 (``STATUS.discarding``): it accepts its beats without storing them, still
 counting its firings, and at its end counts it in ``ENS_LOST`` and sets
@@ -327,7 +335,9 @@ starts. The fault flag of every output beat of the slot is that bit. A
 beam's line ends at its ``tlast`` beat, or when a later rule ends it. Beats
 up to the D-th of a line are written as they come. Zero fill writes the
 remaining gates of a line as zero, one gate a cycle, with
-``s_axis_tready`` low, and the beat that caused it waits.
+``s_axis_tready`` low from the second cycle after the beat that caused it
+was accepted. The beat that caused it, if it starts a firing, and at most
+one beat accepted after it wait.
 
 .. list-table::
    :header-rows: 1
@@ -359,9 +369,9 @@ remaining gates of a line as zero, one gate a cycle, with
      - Dropped
      - ``BEATS_DROPPED``, ``FLAGS.tid``
    * - The first beat of an ensemble while no buffer is free
-     - The beat is accepted and ``s_axis_tready`` held low after it for up
-       to ``HOLD`` cycles, then the whole ensemble is discarded with its
-       firings counted
+     - The beat is accepted and ``s_axis_tready`` held low from the second
+       cycle after it for up to ``HOLD`` cycles, then the whole ensemble is
+       discarded with its firings counted
      - ``ENS_LOST``, ``FLAGS.lost``
    * - ``CTRL.run`` cleared
      - See `Stopping`_
@@ -453,12 +463,12 @@ When the reader is idle as an ensemble completes, the latency from the
 cycle in which its last beat is accepted to the cycle in which its first
 output beat is offered on ``m_axis_tvalid`` is
 
-  T = N·(1 + ⌈(W − 1)/2⌉) + M + 48
+  T = N·(1 + ⌈(W − 1)/2⌉) + M + 49
 
 cycles. The first N·(1 + ⌈(W − 1)/2⌉) cycles read the gates that the
 window of gate 0 needs, the M cycles move the filter outputs of a gate on
-one per cycle, and 48 cycles are the fixed depth of the handover, the
-memory, the autocorrelation, the estimator and the output FIFO. An
+one per cycle, and 49 cycles are the fixed depth of the input register,
+the handover, the memory, the autocorrelation, the estimator and the output FIFO. An
 ensemble that completes while the reader is still reading the one before
 waits for it, so its latency is longer. ``make test-cf-smoke`` measures T
 and checks it against this formula.
@@ -478,7 +488,8 @@ reader leaves ⌈(W − 1)/2⌉ gate slots of N cycles free after every line for
 the window's tail, and frees the buffer at its last read, before the tail
 of the last line. With back-to-back ensembles at one beat a cycle, ensemble
 k + 2 finds no free buffer at its first beat while ensemble k is still
-being read, and ``s_axis_tready`` is low after that beat for
+being read, and ``s_axis_tready`` is low from the second cycle after that
+beat is accepted for
 
   H = N·(S − 1)·⌈(W − 1)/2⌉ + 2
 
@@ -513,8 +524,8 @@ Requests that meet
        last line is still being zero-filled, is discarded and counted in
        ``ENS_STOPPED``.
    * - ``CTRL.run`` cleared at an ensemble's first beat
-     - A first beat accepted in cycle w or earlier starts an ensemble, which
-       the clear then discards. A first beat accepted in w + 1 or later is
+     - A first beat accepted in cycle w − 1 or earlier starts an ensemble,
+       which the clear then discards. A first beat accepted in w or later is
        an idle beat.
    * - ``SHAPE``, ``GATES`` or ``HOLD`` written while not idle
      - The write fails and changes nothing. No flag is set.

@@ -125,14 +125,21 @@ module kdb_cf_ingest
       .full_o        (full_o)
   );
 
-  // Take the beat from the skid register first, then from the port
+  // Register every port beat before it is classified
+  // The input register and the skid register form a two-beat queue, so the
+  // port reaches only flops and a beat taken while the head waits has a place.
   logic               ready_q;
+  logic               port_beat;
+  logic               input_valid_q;
+  logic [ BEAT_W-1:0] input_data_q;
+  logic [  TID_W-1:0] input_tid_q;
+  logic [TUSER_W-1:0] input_tuser_q;
+  logic               input_last_q;
   logic               skid_valid_q;
   logic [ BEAT_W-1:0] skid_data_q;
   logic [  TID_W-1:0] skid_tid_q;
   logic [TUSER_W-1:0] skid_tuser_q;
-  logic               skid_tlast_q;
-  logic               port_beat;
+  logic               skid_last_q;
   logic               head_valid;
   logic [ BEAT_W-1:0] head_data;
   logic [  TID_W-1:0] head_tid;
@@ -141,12 +148,14 @@ module kdb_cf_ingest
   logic               head_last;
 
   assign port_beat  = s_axis_tvalid && ready_q;
-  assign head_valid = skid_valid_q || port_beat;
-  assign head_data  = skid_valid_q ? skid_data_q : s_axis_tdata;
-  assign head_tid   = skid_valid_q ? skid_tid_q : s_axis_tid;
-  assign head_first = skid_valid_q ? skid_tuser_q[0] : s_axis_tuser[0];
-  assign head_mark  = skid_valid_q ? skid_tuser_q[1] : s_axis_tuser[1];
-  assign head_last  = skid_valid_q ? skid_tlast_q : s_axis_tlast;
+
+  // Take the head from the skid register first, then from the input register
+  assign head_valid = skid_valid_q || input_valid_q;
+  assign head_data  = skid_valid_q ? skid_data_q : input_data_q;
+  assign head_tid   = skid_valid_q ? skid_tid_q : input_tid_q;
+  assign head_first = skid_valid_q ? skid_tuser_q[0] : input_tuser_q[0];
+  assign head_mark  = skid_valid_q ? skid_tuser_q[1] : input_tuser_q[1];
+  assign head_last  = skid_valid_q ? skid_last_q : input_last_q;
 
   // Ensemble, firing and line state
   mode_e mode_q, mode_d;
@@ -424,14 +433,24 @@ module kdb_cf_ingest
 
   assign write_buffer = start_store ? buffer_d : buffer_q;
 
-  // Register the control state
+  // Advance the input queue
+  // The input register keeps its beat only while the skid register holds
+  // the head. Ready needs one free place for the beat that may arrive next.
+  logic skid_load;
+  logic skid_valid_d;
+  logic input_valid_d;
   logic ready_d;
 
-  assign ready_d = !(head_valid && !consume) && fill_d == '0;
+  assign skid_load     = !skid_valid_q || consume;
+  assign skid_valid_d  = skid_valid_q ? !consume || input_valid_q : input_valid_q && !consume;
+  assign input_valid_d = port_beat || (input_valid_q && skid_valid_q && !consume);
+  assign ready_d       = !(skid_valid_d && input_valid_d) && fill_d == '0 && !holding_d;
 
+  // Register the control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q        <= 1'b0;
+      input_valid_q  <= 1'b0;
       skid_valid_q   <= 1'b0;
       mode_q         <= MODE_IDLE;
       ens_open_q     <= 1'b0;
@@ -454,7 +473,8 @@ module kdb_cf_ingest
       base_q         <= '0;
     end else begin
       ready_q        <= ready_d;
-      skid_valid_q   <= head_valid && !consume;
+      input_valid_q  <= input_valid_d;
+      skid_valid_q   <= skid_valid_d;
       mode_q         <= mode_d;
       ens_open_q     <= ens_open_d;
       storing_q      <= storing_d;
@@ -478,11 +498,17 @@ module kdb_cf_ingest
   end
 
   always_ff @(posedge clk) begin
-    if (!skid_valid_q) begin
-      skid_data_q  <= s_axis_tdata;
-      skid_tid_q   <= s_axis_tid;
-      skid_tuser_q <= s_axis_tuser;
-      skid_tlast_q <= s_axis_tlast;
+    if (port_beat) begin
+      input_data_q  <= s_axis_tdata;
+      input_tid_q   <= s_axis_tid;
+      input_tuser_q <= s_axis_tuser;
+      input_last_q  <= s_axis_tlast;
+    end
+    if (skid_load) begin
+      skid_data_q  <= input_data_q;
+      skid_tid_q   <= input_tid_q;
+      skid_tuser_q <= input_tuser_q;
+      skid_last_q  <= input_last_q;
     end
   end
 
@@ -566,10 +592,22 @@ module kdb_cf_ingest
   ))
   else $error("input beat changed or withdrawn before it was taken");
 
-  // Skid register and ready
-  a_skid_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> !ready_q)
-  else $error("ready high with a beat waiting in the skid register");
+  // Input queue and ready
+  a_queue_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q && input_valid_q |-> !ready_q)
+  else $error("ready high with both input registers full");
+
+  a_queue_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) input_valid_q && skid_valid_q && !consume
+      |=> input_valid_q && $stable(
+      {input_data_q, input_tid_q, input_tuser_q, input_last_q}
+  ))
+  else $error("input beat lost while the skid register waits");
+
+  a_queue_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      input_valid_q && (skid_valid_q ? consume : !consume) |=> skid_valid_q)
+  else $error("input beat not moved to the skid register");
 
   a_fill_not_ready :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q != '0 |-> !ready_q)

@@ -9,6 +9,7 @@ module tb_kdb_cf_ingest;
   localparam kdb_cf_cfg_t CFG = KDB_CF_CFG;
   localparam int WATCHDOG = 2_000_000;
   localparam int EVENTS = 10;
+  localparam int WRITE_LATENCY = 2;
 
   typedef enum int {
     EV_IDLE,
@@ -36,6 +37,7 @@ module tb_kdb_cf_ingest;
     int          ens;
     int          addr;
     logic [31:0] data;
+    int          due;
   } write_t;
 
   typedef struct {
@@ -172,14 +174,15 @@ module tb_kdb_cf_ingest;
     if (m_store) m_fault[m_line*B+b] = 1'b1;
   endfunction
 
-  function automatic void m_write(int b, logic [31:0] data);
+  // Expect a write, due a fixed latency after its beat or -1 for zero fill
+  function automatic void m_write(int b, logic [31:0] data, int due);
     int slot = m_line * B + b;
-    if (m_store) expected.push_back('{m_ens, (slot * D + m_gate[b]) * N + m_round, data});
+    if (m_store) expected.push_back('{m_ens, (slot * D + m_gate[b]) * N + m_round, data, due});
     m_gate[b]++;
   endfunction
 
   function automatic void m_fill(int b);
-    while (m_gate[b] < D) m_write(b, '0);
+    while (m_gate[b] < D) m_write(b, '0, -1);
     m_set_fault(b);
     m_started[b] = 1;
     m_ended[b]   = 1;
@@ -227,7 +230,7 @@ module tb_kdb_cf_ingest;
     int b = beat.tid;
     m_started[b] = 1;
     if (m_gate[b] < D) begin
-      m_write(b, beat.data);
+      m_write(b, beat.data, cycle + WRITE_LATENCY);
     end else begin
       m_set_fault(b);
       if (!m_long[b]) m_events[EV_LONG]++;
@@ -306,6 +309,7 @@ module tb_kdb_cf_ingest;
   int   dut_releases;
   int   stall_cycles;
   int   writes_seen;
+  int   late_writes;
   int   stall_run;
   int   longest_stall;
   int   write_buffer   [int];
@@ -347,6 +351,14 @@ module tb_kdb_cf_ingest;
                   want.ens
                   ));
           end
+          if (want.due >= 0 && cycle < want.due)
+            error($sformatf(
+                  "write addr %0d %0d cycles after its beat, before the latency of %0d",
+                  wr.addr,
+                  cycle - want.due + WRITE_LATENCY,
+                  WRITE_LATENCY
+                  ));
+          if (want.due >= 0 && cycle != want.due) late_writes++;
           if (!write_buffer.exists(want.ens)) write_buffer[want.ens] = int'(wr.buffer);
           else if (write_buffer[want.ens] != int'(wr.buffer))
             error($sformatf("ensemble %0d writes two buffers", want.ens));
@@ -533,6 +545,7 @@ module tb_kdb_cf_ingest;
     case_errors = errors;
     taken = 0;
     writes_seen = 0;
+    late_writes = 0;
     stall_cycles = 0;
     longest_stall = 0;
   endtask
@@ -671,8 +684,8 @@ module tb_kdb_cf_ingest;
     add_clean(1, 4 * 2 * 3);
     send(stream);
     wait_done();
-    end_case("interleaved beams", stall_cycles == 0 && taken == 3, $sformatf(
-             ": 3 ensembles, %0d stall cycles", stall_cycles));
+    end_case("interleaved beams", stall_cycles == 0 && taken == 3 && late_writes == 0, $sformatf(
+             ": 3 ensembles, %0d stall cycles, %0d writes late", stall_cycles, late_writes));
 
     // Whole lines one after another
     begin_case();
@@ -681,8 +694,8 @@ module tb_kdb_cf_ingest;
     add_clean(0, 2 * 3);
     send(stream);
     wait_done();
-    end_case("line after line", stall_cycles == 0 && taken == 3, $sformatf(
-             ": 3 ensembles, %0d stall cycles", stall_cycles));
+    end_case("line after line", stall_cycles == 0 && taken == 3 && late_writes == 0, $sformatf(
+             ": 3 ensembles, %0d stall cycles, %0d writes late", stall_cycles, late_writes));
 
     // Line marked by the sender
     begin_case();
@@ -855,7 +868,8 @@ module tb_kdb_cf_ingest;
     add_clean(1, 16 * 2);
     send(stream);
     wait_done();
-    end_case("capacity edge", stall_cycles == 0, ": 16,384 beats an ensemble");
+    end_case("capacity edge", stall_cycles == 0 && late_writes == 0, $sformatf(
+             ": 16,384 beats an ensemble, %0d writes late", late_writes));
 
     // Random shapes, faults, gaps and resets in mid-traffic
     for (int group = 0; group < 4; group++) begin
