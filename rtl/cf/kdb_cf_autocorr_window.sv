@@ -21,6 +21,7 @@ module kdb_cf_autocorr_window
   localparam int TAIL_W = $clog2(TAIL_MAX + 1);
   localparam int INDEX_W = $clog2(WINDOW_MAX + 1);
   localparam int OLDEST_W = $clog2(WINDOW_MAX);
+  localparam int TAG_INDEX_W = $clog2(TAIL_MAX);
 
   typedef logic signed [R_W-1:0] sum_t;
 
@@ -29,12 +30,18 @@ module kdb_cf_autocorr_window
   logic [W_W-1:0] window;
   logic [TAIL_W-1:0] tail;
   logic [OLDEST_W-1:0] oldest;
+  logic [TAG_INDEX_W-1:0] tag_index;
   logic line_start;
 
   assign line_start = gate_valid_i && gate_tag_i.line_first;
   assign window = line_start ? gate_tag_i.window : window_q;
   assign tail = TAIL_W'(window >> 1);
   assign oldest = OLDEST_W'(window - 1'b1);
+
+  // Index the tag a tail behind
+  // The index is exactly as wide as the kept tags, so a tail of zero wraps
+  // to an entry that the output mux never selects.
+  assign tag_index = TAG_INDEX_W'(tail - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,7 +151,7 @@ module kdb_cf_autocorr_window
     if (step) begin
       start_q     <= line_start;
       out_count_q <= count;
-      out_tag_q   <= tail == '0 ? gate_tag_i : tag_q[tail-1'b1];
+      out_tag_q   <= tail == '0 ? gate_tag_i : tag_q[tag_index];
       diff_r0_q   <= new_r0 - old_r0;
       diff_re_q   <= new_re - old_re;
       diff_im_q   <= new_im - old_im;
