@@ -196,6 +196,7 @@ module kdb_cf
 
   // Estimator
   est_t est;
+  logic estimate_busy;
 
   kdb_cf_estimate #(
       .CFG   (CFG),
@@ -205,7 +206,8 @@ module kdb_cf
       .clk   (clk),
       .rst_n (rst_sync_n),
       .corr_i(corr),
-      .est_o (est)
+      .est_o (est),
+      .busy_o(estimate_busy)
   );
 
   // Output FIFO and stream
@@ -230,9 +232,22 @@ module kdb_cf
       .m_axis_tlast   (m_axis_tlast)
   );
 
-  // Count the gates inside the estimator
-  // The estimator is a fixed pipeline with no busy output, so the gates that
-  // entered it and have not left yet are counted here for STATUS.idle.
+  // Merge events and status for the register file
+  always_comb begin
+    events = ingest_events;
+    events.delivered = ingest_events.delivered || delivered;
+    status = ingest_status;
+    status.pipe_busy = ingest_status.pipe_busy || clutter_busy || autocorr_busy
+        || estimate_busy || !out_empty;
+  end
+
+`ifndef SYNTHESIS
+  // Check no port is active in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_sync_n |-> !s_axis_tready && !m_axis_tvalid && !s_apb_pready && !irq)
+  else $error("a port is active in reset");
+
+  // Check the estimator's busy against a count of the gates inside it
   localparam int ESTIMATE_COUNT_W = 7;
 
   logic [ESTIMATE_COUNT_W-1:0] estimate_count_q;
@@ -246,26 +261,10 @@ module kdb_cf
     end
   end
 
-  // Merge events and status for the register file
-  always_comb begin
-    events           = ingest_events;
-    events.delivered = ingest_events.delivered || delivered;
-    status           = ingest_status;
-    status.pipe_busy = ingest_status.pipe_busy || clutter_busy || autocorr_busy
-        || estimate_count_q != '0 || !out_empty;
-  end
-
-`ifndef SYNTHESIS
-  // Check no port is active in reset
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_sync_n |-> !s_axis_tready && !m_axis_tvalid && !s_apb_pready && !irq)
-  else $error("a port is active in reset");
-
-  // Check the estimator count
-  a_estimate_count :
+  a_estimate_busy :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
-      est.valid |-> estimate_count_q != '0)
-  else $error("estimator output with no gate inside");
+      estimate_busy == (estimate_count_q != '0))
+  else $error("estimator busy disagrees with the gates inside it");
 
   a_estimate_bound :
   assert property (@(posedge clk) disable iff (!rst_sync_n) !(&estimate_count_q))

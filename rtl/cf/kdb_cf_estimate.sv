@@ -10,7 +10,8 @@ module kdb_cf_estimate
     input  logic  clk,
     input  logic  rst_n,
     input  corr_t corr_i,
-    output est_t  est_o
+    output est_t  est_o,
+    output logic  busy_o
 );
 
   // Stage of each result, counted from corr_i
@@ -90,6 +91,8 @@ module kdb_cf_estimate
       valid <= {valid[LATENCY-1:1], corr_i.valid};
     end
   end
+
+  assign busy_o = valid != '0;
 
   // Take the gate and its magnitudes
   logic signed [      R_W-1:0] re_1;
