@@ -33,34 +33,89 @@ module kdb_cf_cordic
   };
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(1) << (ANGLE_W - 1);
 
-  logic signed [CORDIC_W-1:0] x[CORDIC_STAGES+1];
-  logic signed [CORDIC_W-1:0] y[CORDIC_STAGES+1];
-  logic        [ ANGLE_W-1:0] z[CORDIC_STAGES+1];
+  // Copies of the sign of y, one for each group of adder bits and one for z
+  localparam int GROUP_W = 12;
+  localparam int GROUPS = (CORDIC_W + GROUP_W - 1) / GROUP_W;
+  localparam int Z_COPY = 2 * GROUPS;
+  localparam int COPIES = Z_COPY + 1;
+
+  logic signed [CORDIC_W-1:0] x         [CORDIC_STAGES+1];
+  logic signed [CORDIC_W-1:0] y         [CORDIC_STAGES+1];
+  logic        [ ANGLE_W-1:0] z         [CORDIC_STAGES+1];
+
+  // The sign of y chooses add or subtract for every bit of three adders. A
+  // single sign flop drove about 50 loads ahead of the ripple carry, so each
+  // stage keeps its own copies, and synthesis must not join them again.
+  // The copies load bit 32 of the sum rather than the sign bit 33, one carry
+  // step earlier. The two bits are equal because the 31-bit inputs grow by
+  // less than a factor of four, which the range check below asserts.
+  (* keep *)
+  logic        [  COPIES-1:0] negative_q[  CORDIC_STAGES];
 
   // Rotate the left half plane by pi
-  always_ff @(posedge clk) begin
+  logic signed [CORDIC_W-1:0] x_start;
+  logic signed [CORDIC_W-1:0] y_start;
+  logic        [ ANGLE_W-1:0] z_start;
+
+  always_comb begin
     if (x_i < 0) begin
-      x[0] <= -CORDIC_W'(x_i);
-      y[0] <= -CORDIC_W'(y_i);
-      z[0] <= HALF_TURN;
+      x_start = -CORDIC_W'(x_i);
+      y_start = -CORDIC_W'(y_i);
+      z_start = HALF_TURN;
     end else begin
-      x[0] <= CORDIC_W'(x_i);
-      y[0] <= CORDIC_W'(y_i);
-      z[0] <= '0;
+      x_start = CORDIC_W'(x_i);
+      y_start = CORDIC_W'(y_i);
+      z_start = '0;
     end
   end
 
+  always_ff @(posedge clk) begin
+    x[0]          <= x_start;
+    y[0]          <= y_start;
+    z[0]          <= z_start;
+    negative_q[0] <= {COPIES{y_start[CORDIC_W-2]}};
+  end
+
   // Turn toward the x axis, one iteration a stage
+  // Each subtraction is an add of the inverted operand with a carry in, so
+  // the sign copies only steer inverters and carries.
   for (genvar i = 0; i < CORDIC_STAGES; i++) begin : g_iteration
+    logic        [CORDIC_W-1:0] x_invert;
+    logic        [CORDIC_W-1:0] y_invert;
+    logic signed [CORDIC_W-1:0] x_shifted;
+    logic signed [CORDIC_W-1:0] y_shifted;
+    logic signed [CORDIC_W-1:0] x_next;
+    logic signed [CORDIC_W-1:0] y_next;
+
+    // Spread the sign copies over the bit groups
+    always_comb begin
+      for (int bit_index = 0; bit_index < CORDIC_W; bit_index++) begin
+        x_invert[bit_index] = negative_q[i][bit_index/GROUP_W];
+        y_invert[bit_index] = !negative_q[i][GROUPS+bit_index/GROUP_W];
+      end
+    end
+
+    // Shift with the sign on its own, since the unsigned masks below would make it a logical shift
+    assign x_shifted = x[i] >>> i;
+    assign y_shifted = y[i] >>> i;
+
+    // Add y to x when y is not negative, subtract it otherwise, and x from y the other way
+    assign x_next = x[i] + (y_shifted ^ x_invert) + CORDIC_W'(x_invert[0]);
+    assign y_next = y[i] + (x_shifted ^ y_invert) + CORDIC_W'(y_invert[0]);
+
     always_ff @(posedge clk) begin
-      if (y[i] >= 0) begin
-        x[i+1] <= x[i] + (y[i] >>> i);
-        y[i+1] <= y[i] - (x[i] >>> i);
-        z[i+1] <= z[i] + ANGLE_W'(ATAN[i]);
-      end else begin
-        x[i+1] <= x[i] - (y[i] >>> i);
-        y[i+1] <= y[i] + (x[i] >>> i);
+      x[i+1] <= x_next;
+      y[i+1] <= y_next;
+      if (negative_q[i][Z_COPY]) begin
         z[i+1] <= z[i] - ANGLE_W'(ATAN[i]);
+      end else begin
+        z[i+1] <= z[i] + ANGLE_W'(ATAN[i]);
+      end
+    end
+
+    if (i + 1 < CORDIC_STAGES) begin : g_sign
+      always_ff @(posedge clk) begin
+        negative_q[i+1] <= {COPIES{y_next[CORDIC_W-2]}};
       end
     end
   end
@@ -78,6 +133,15 @@ module kdb_cf_cordic
         x[i]
     ) |-> x[i] >= 0 && x[i] < LIMIT && y[i] < LIMIT && y[i] > -LIMIT)
     else $error("CORDIC stage %0d left its range", i);
+  end
+
+  // Every copy equals the sign of the y it stands for
+  for (genvar i = 0; i < CORDIC_STAGES; i++) begin : g_sign_check
+    a_sign_copies :
+    assert property (@(posedge clk) !$isunknown(
+        y[i]
+    ) |-> negative_q[i] == {COPIES{y[i][CORDIC_W-1]}})
+    else $error("CORDIC stage %0d sign copies disagree with y", i);
   end
 `endif
 
