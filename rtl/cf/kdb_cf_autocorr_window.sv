@@ -29,25 +29,30 @@ module kdb_cf_autocorr_window
   logic [W_W-1:0] window_q;
   logic [W_W-1:0] window;
   logic [TAIL_W-1:0] tail;
-  logic [OLDEST_W-1:0] oldest;
+  logic [OLDEST_W-1:0] oldest_q;
   logic [TAG_INDEX_W-1:0] tag_index;
   logic line_start;
 
   assign line_start = gate_valid_i && gate_tag_i.line_first;
   assign window = line_start ? gate_tag_i.window : window_q;
   assign tail = TAIL_W'(window >> 1);
-  assign oldest = OLDEST_W'(window - 1'b1);
 
   // Index the tag a tail behind
   // The index is exactly as wide as the kept tags, so a tail of zero wraps
   // to an entry that the output mux never selects.
   assign tag_index = TAG_INDEX_W'(tail - 1'b1);
 
+  // Register the oldest position with the window
+  // The oldest gate is dropped only after the line's first gate, so it is
+  // taken from the register, which keeps the window select and its decrement
+  // out of the path to the window sum.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= W_W'(1);
+      oldest_q <= '0;
     end else if (line_start) begin
       window_q <= gate_tag_i.window;
+      oldest_q <= OLDEST_W'(gate_tag_i.window - 1'b1);
     end
   end
 
@@ -99,10 +104,10 @@ module kdb_cf_autocorr_window
   assign new_re = gate_valid_i ? gate_re_i : '0;
   assign new_im = gate_valid_i ? gate_im_i : '0;
   // Drop the gate leaving the window, none before the line's first gate
-  assign old_present = !line_start && present_q[oldest];
-  assign old_r0 = old_present ? r0_q[oldest] : '0;
-  assign old_re = old_present ? re_q[oldest] : '0;
-  assign old_im = old_present ? im_q[oldest] : '0;
+  assign old_present = !line_start && present_q[oldest_q];
+  assign old_r0 = old_present ? r0_q[oldest_q] : '0;
+  assign old_re = old_present ? re_q[oldest_q] : '0;
+  assign old_im = old_present ? im_q[oldest_q] : '0;
   assign steps = line_start ? '0 : steps_q;
   assign count = (line_start ? '0 : count_q) + COUNT_W'(gate_valid_i) - COUNT_W'(old_present);
 
