@@ -34,8 +34,8 @@ cf_run = rm -rf $(CF_BUILD)/$(1) && mkdir -p $(CF_BUILD)/$(1) && \
   ( $(call cf_cocotb,$(CF_BUILD)/$(1),$(2)) $(3) \
     $(SIM_SV) $(SIM_SV_FLAGS) $(SIM_SV_COCOTB_FLAGS) $(CF_RTL) \
     $(SIM_TOP) $(CF_TOP) $(SIM_SEED) $(CF_SEED) > sim.log 2>&1; echo $$? > sim.rc ) ; \
-  grep -E "^(pass|FAIL|  )|cf[.:]" $(CF_BUILD)/$(1)/sim.log | grep -vE "^\s+[0-9.]+ns (INFO|DEBUG)" | tail -n 80 ; \
-  tail -n 25 $(CF_BUILD)/$(1)/sim.log ; \
+  grep -E " cf: " $(CF_BUILD)/$(1)/sim.log | sed -e 's/^.* cf: /  /' | tail -n 80 ; \
+  grep -E "\*\* (test_|TESTS)" $(CF_BUILD)/$(1)/sim.log | head -n 30 ; \
   python3 dv/tb/check_results.py --case $@ $(CF_BUILD)/$(1)
 
 # One pytest run: $(1) name, $(2) folder, $(3) extra environment
@@ -58,3 +58,43 @@ test-cf-model:
 # Estimate accuracy of the specified arithmetic over random ensembles, model only
 test-cf-estimate:
 	@$(call cf_pytest,estimate,dv/cf/model/accuracy,CF_ENSEMBLES=$(CF_ENSEMBLES) KDB_SEED=$(CF_SEED))
+
+UNIT_TESTS += test-cf-top test-cf-errors test-cf-reset test-cf-throughput
+UNIT_COVERAGE += coverage-cf-top
+COVERAGE_DATA += $(CF_BUILD)/cov/coverage.dat
+COVER_POINTS += $(CF_BUILD)/cov/cover.yml
+
+.PHONY: test-cf-top test-cf-errors test-cf-reset test-cf-throughput coverage-cf-top
+
+# Bit-exact settings, estimates of simulated flow, velocity scale and latency
+test-cf-top:
+	@$(call cf_run,top,$(CF_TOP_MODULES),)
+
+# Error table, stopping, page release, discard and recovery
+test-cf-errors:
+	@$(call cf_run,errors,$(CF_ERROR_MODULES),)
+
+# Reset alone, in traffic and the first cycle after it
+test-cf-reset:
+	@$(call cf_run,reset,$(CF_RESET_MODULES),)
+
+# Four back-to-back ensembles at half and full rate
+test-cf-throughput:
+	@$(call cf_run,throughput,$(CF_THROUGHPUT_MODULES),)
+
+# Line and branch coverage of every top-level test and the cover points, under Verilator.
+# Every flop starts at 1, because a synchronized reset that starts at 0 never falls.
+CF_COVER_MODULES := $(CF_TOP_MODULES),$(CF_ERROR_MODULES),$(CF_RESET_MODULES),$(CF_THROUGHPUT_MODULES)
+coverage-cf-top:
+	@rm -rf $(CF_BUILD)/cov && mkdir -p $(CF_BUILD)/cov
+	@$(VERILATOR) $(VERILATOR_COCOTB_FLAGS) --x-initial unique -Mdir $(CURDIR)/$(CF_BUILD)/cov/obj \
+	  --top-module $(CF_TOP) $(CF_RTL) > $(CF_BUILD)/cov/build.log 2>&1 || (tail -n 30 $(CF_BUILD)/cov/build.log; \
+	  echo "0 passed, 1 failed"; exit 1)
+	@$(MAKE) -s -C $(CF_BUILD)/cov/obj -j 4 -f Vtop.mk $(COVERAGE_OPT) > $(CF_BUILD)/cov/make.log 2>&1 || \
+	  (tail -n 30 $(CF_BUILD)/cov/make.log; echo "0 passed, 1 failed"; exit 1)
+	@( $(call cf_cocotb,$(CF_BUILD)/cov,$(CF_COVER_MODULES)) \
+	  ./obj/Vtop +verilator+rand+reset+1 > sim.log 2>&1 ; echo $$? > sim.rc ) ; \
+	  grep -E "cf: (pass|FAIL|cover)" $(CF_BUILD)/cov/sim.log | head -n 60 ; tail -n 25 $(CF_BUILD)/cov/sim.log ; \
+	  $(VERILATOR_COVERAGE) --annotate $(CF_BUILD)/cov/annotated --annotate-min 1 \
+	  $(CF_BUILD)/cov/coverage.dat | tail -n 3 ; \
+	  python3 dv/tb/check_results.py --case $@ $(CF_BUILD)/cov coverage.dat cover.yml

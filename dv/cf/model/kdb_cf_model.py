@@ -156,8 +156,9 @@ class CfModel:
     """Registers, ingest and datapath of one color-flow processor.
 
     Calls carry the cycle of each event: an APB access in the cycle in which
-    pready is high, an input beat in the cycle in which it is taken, an
-    output beat in the cycle it leaves. Events must come in cycle order, beats
+    pready is high, an input beat in the cycle after the one in which it is
+    taken (the input register makes it take effect then), an output beat in
+    the cycle it leaves. Events must come in cycle order, beats
     ahead of accesses of the same cycle, so that an access sees every beat
     taken up to its cycle and a write reaches the datapath one cycle later. With
     no cycles given, every call is one cycle later than the one before, and
@@ -450,12 +451,16 @@ class CfModel:
 
     # Input stream
     def beat(self, data, tid, tuser, tlast, cycle=None, stall=0):
-        """One input beat taken in cycle, after stall cycles offered with s_axis_tready low."""
+        """One input beat taking effect in cycle, after stall cycles offered with
+        s_axis_tready low."""
         cycle = self._stamp(cycle)
         self._activity(cycle)
         ens = self.current
-        if ens is not None and ens.beats_seen == 1:
-            self.holds[-1]["waited"] = stall
+        if ens is not None and 1 <= ens.beats_seen <= 8:
+            record = self.holds[-1]
+            record["stalls"].append(stall)
+            if ens.beats_seen <= 2 and not record["waited"]:
+                record["waited"] = stall
         first = tuser & 1
         if self.mode == IDLE or (self.mode == ARMED and not (first and tid == 0)):
             self._count("BEATS_IDLE")
@@ -523,7 +528,7 @@ class CfModel:
                 raise Ambiguous(f"ensemble first beat taken in cycle {cycle}: the buffer of "
                                 f"ensemble {oldest.number} may or may not free within HOLD")
         self.holds.append(dict(ensemble=len(self.ensembles), cycle=cycle, kept=kept, hold=hold,
-                               busy=len(busy), waited=None))
+                               busy=len(busy), waited=None, stalls=[]))
         return kept
 
     def _ensemble_beat(self, data, tid, tuser, tlast, cycle):
