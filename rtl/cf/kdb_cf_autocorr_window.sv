@@ -43,9 +43,8 @@ module kdb_cf_autocorr_window
   assign tag_index = TAG_INDEX_W'(tail - 1'b1);
 
   // Register the oldest position with the window
-  // The oldest gate is dropped only after the line's first gate, so it is
-  // taken from the register, which keeps the window select and its decrement
-  // out of the path to the window sum.
+  // The oldest gate is dropped only after the line's first gate, so its
+  // position can come from the register of the line's window.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_q <= W_W'(1);
@@ -97,6 +96,10 @@ module kdb_cf_autocorr_window
   sum_t old_re;
   sum_t old_im;
   logic old_present;
+  logic old_present_q;
+  sum_t old_r0_q;
+  sum_t old_re_q;
+  sum_t old_im_q;
   logic [INDEX_W-1:0] steps;
   logic [COUNT_W-1:0] count;
 
@@ -104,10 +107,10 @@ module kdb_cf_autocorr_window
   assign new_re = gate_valid_i ? gate_re_i : '0;
   assign new_im = gate_valid_i ? gate_im_i : '0;
   // Drop the gate leaving the window, none before the line's first gate
-  assign old_present = !line_start && present_q[oldest_q];
-  assign old_r0 = old_present ? r0_q[oldest_q] : '0;
-  assign old_re = old_present ? re_q[oldest_q] : '0;
-  assign old_im = old_present ? im_q[oldest_q] : '0;
+  assign old_present = !line_start && old_present_q;
+  assign old_r0 = old_present ? old_r0_q : '0;
+  assign old_re = old_present ? old_re_q : '0;
+  assign old_im = old_present ? old_im_q : '0;
   assign steps = line_start ? '0 : steps_q;
   assign count = (line_start ? '0 : count_q) + COUNT_W'(gate_valid_i) - COUNT_W'(old_present);
 
@@ -121,6 +124,24 @@ module kdb_cf_autocorr_window
       steps_q   <= steps == INDEX_W'(WINDOW_MAX) ? steps : steps + 1'b1;
       count_q   <= count;
     end
+  end
+
+  // Select the oldest gate a cycle ahead
+  // Steps are never in consecutive cycles, so the kept gates and the oldest
+  // position seen in the cycle before a step are those of the step itself.
+  // This keeps the eight-way select out of the stage of the subtract.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_present_q <= 1'b0;
+    end else begin
+      old_present_q <= present_q[oldest_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    old_r0_q <= r0_q[oldest_q];
+    old_re_q <= re_q[oldest_q];
+    old_im_q <= im_q[oldest_q];
   end
 
   always_ff @(posedge clk) begin
@@ -205,6 +226,13 @@ module kdb_cf_autocorr_window
   a_steps_apart :
   assert property (@(posedge clk) disable iff (!rst_n) step |=> !step)
   else $error("window steps in consecutive cycles");
+
+  a_oldest_current :
+  assert property (@(posedge clk) disable iff (!rst_n) step |-> old_present_q == present_q[oldest_q]
+      && (!old_present_q || {old_r0_q, old_re_q, old_im_q} == {
+      r0_q[oldest_q], re_q[oldest_q], im_q[oldest_q]
+  }))
+  else $error("oldest gate selected a cycle ahead differs from the current one");
 
   a_tail_not_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) gate_valid_i |-> tail_left_q == '0)
