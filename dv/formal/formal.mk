@@ -8,26 +8,27 @@ FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 150
 
-# Proof jobs as unit:task, each task of dv/formal/<unit>/<unit>.sby
-FORMAL_JOBS := \
+# Proof jobs as folder/unit:task, each task of folder/unit/unit.sby
+# Other blocks add their own jobs and runs to both lists.
+FORMAL_JOBS := $(addprefix $(FORMAL_DIR)/, \
 	desc_queue:prove desc_queue:cover \
 	out_fifo:stream out_fifo:writer out_fifo:cover \
 	line_seq:sets line_seq:order line_seq:cover \
 	tx_clamp:prove tx_clamp:cover \
 	tx_seq:rules tx_seq:spacing tx_seq:cover \
-	tx_regs:prove tx_regs:cover
+	tx_regs:prove tx_regs:cover)
 
-# Simulator runs as unit:top:sources
+# Simulator runs as folder/unit:top:sources, the package first
 FORMAL_PKG := $(RTL_DIR)/kdb_pkg.sv
 TX_FORMAL_PKG := $(RTL_DIR)/tx/kdb_tx_pkg.sv
 TX_FORMAL_FIRE := $(RTL_DIR)/tx/kdb_tx_fire_channel.sv,$(RTL_DIR)/tx/kdb_tx_fire.sv
 FORMAL_SVA := \
-	desc_queue:tb_kdb_desc_queue_sva:$(RTL_DIR)/kdb_desc_queue.sv \
-	out_fifo:tb_kdb_out_fifo_sva:$(RTL_DIR)/kdb_ram_sp.sv,$(RTL_DIR)/kdb_out_fifo.sv \
-	line_seq:tb_kdb_line_seq_sva:$(RTL_DIR)/kdb_desc_queue.sv,$(RTL_DIR)/kdb_line_seq.sv \
-	tx_clamp:tb_kdb_tx_clamp_sva:$(TX_FORMAL_PKG),$(RTL_DIR)/kdb_rst_sync.sv,$(RTL_DIR)/tx/kdb_tx_fault_sync.sv,$(TX_FORMAL_FIRE) \
-	tx_seq:tb_kdb_tx_seq_sva:$(TX_FORMAL_PKG),$(RTL_DIR)/tx/kdb_tx_sequencer.sv \
-	tx_regs:tb_kdb_tx_regs_sva:$(TX_FORMAL_PKG),$(RTL_DIR)/tx/kdb_tx_event_ram.sv,$(RTL_DIR)/tx/kdb_tx_tables.sv,$(RTL_DIR)/tx/kdb_tx_regs.sv
+	$(FORMAL_DIR)/desc_queue:tb_kdb_desc_queue_sva:$(FORMAL_PKG),$(RTL_DIR)/kdb_desc_queue.sv \
+	$(FORMAL_DIR)/out_fifo:tb_kdb_out_fifo_sva:$(FORMAL_PKG),$(RTL_DIR)/kdb_ram_sp.sv,$(RTL_DIR)/kdb_out_fifo.sv \
+	$(FORMAL_DIR)/line_seq:tb_kdb_line_seq_sva:$(FORMAL_PKG),$(RTL_DIR)/kdb_desc_queue.sv,$(RTL_DIR)/kdb_line_seq.sv \
+	$(FORMAL_DIR)/tx_clamp:tb_kdb_tx_clamp_sva:$(FORMAL_PKG),$(TX_FORMAL_PKG),$(RTL_DIR)/kdb_rst_sync.sv,$(RTL_DIR)/tx/kdb_tx_fault_sync.sv,$(TX_FORMAL_FIRE) \
+	$(FORMAL_DIR)/tx_seq:tb_kdb_tx_seq_sva:$(FORMAL_PKG),$(TX_FORMAL_PKG),$(RTL_DIR)/tx/kdb_tx_sequencer.sv \
+	$(FORMAL_DIR)/tx_regs:tb_kdb_tx_regs_sva:$(FORMAL_PKG),$(TX_FORMAL_PKG),$(RTL_DIR)/tx/kdb_tx_event_ram.sv,$(RTL_DIR)/tx/kdb_tx_tables.sv,$(RTL_DIR)/tx/kdb_tx_regs.sv
 FORMAL_SEEDS ?= 1 2 3
 
 # Parallel case runner, one job per core unless the project Makefile sets it
@@ -45,18 +46,18 @@ FORMAL_PROPERTY := (?:Assert failed in|Unreached cover statement at) [^:]+: (?:\
 formal:
 	@mkdir -p $(FORMAL_BUILD); { \
 	for job in $(FORMAL_JOBS); do \
-	  unit=$${job%%:*}; task=$${job#*:}; \
+	  folder=$${job%%:*}; unit=$${folder##*/}; task=$${job#*:}; \
 	  $(call formal_job,$$unit/$$task,timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$$task/$$unit \
-	    $(FORMAL_DIR)/$$unit/$$unit.sby $$task && grep -q ^PASS $(FORMAL_BUILD)/$$task/$${unit}_$$task/status,$(FORMAL_BUILD)/$${unit}_$$task.log); \
+	    $$folder/$$unit.sby $$task && grep -q ^PASS $(FORMAL_BUILD)/$$task/$${unit}_$$task/status,$(FORMAL_BUILD)/$${unit}_$$task.log); \
 	done; } | $(RUN_CASES) --properties '$(FORMAL_PROPERTY)' --errors 'failed assertion|unreached cover|ERROR|DONE'
 
 # Every seed of every testbench must end with its own result line and no failure
 formal-sva:
 	@mkdir -p $(FORMAL_BUILD)/sva; { \
 	for run in $(FORMAL_SVA); do \
-	  unit=$${run%%:*}; rest=$${run#*:}; top=$${rest%%:*}; srcs=$$(echo $${rest#*:} | tr ',' ' '); \
+	  folder=$${run%%:*}; unit=$${folder##*/}; rest=$${run#*:}; top=$${rest%%:*}; srcs=$$(echo $${rest#*:} | tr ',' ' '); \
 	  for seed in $(FORMAL_SEEDS); do \
-	    $(call formal_job,$$unit/seed$$seed,$(SIM_SV) $(SIM_SV_FLAGS) $(FORMAL_PKG) $$srcs \
-	      $(FORMAL_DIR)/$$unit/$$top.sv $(SIM_TOP) $$top $(SIM_SEED) $$seed,$(FORMAL_BUILD)/sva/$${unit}_$$seed.log); \
+	    $(call formal_job,$$unit/seed$$seed,$(SIM_SV) $(SIM_SV_FLAGS) $$srcs \
+	      $$folder/$$top.sv $(SIM_TOP) $$top $(SIM_SEED) $$seed,$(FORMAL_BUILD)/sva/$${unit}_$$seed.log); \
 	  done; \
 	done; } | $(RUN_CASES) --require '^1 passed, 0 failed' --refuse '(?i)error|fatal' --errors '(?i)error|fatal'
