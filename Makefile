@@ -53,7 +53,7 @@ UNIT_COVERAGE :=
 COVERAGE_DATA :=
 COVER_POINTS :=
 LONG_TESTS :=
-include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk dv/tx/unit/*/unit.mk dv/tx/tx.mk dv/tx/gl/gl.mk dv/cf/unit/*/unit.mk dv/cf/cf.mk)
+include $(wildcard dv/unit/*/unit.mk dv/model/unit.mk dv/tb/tb.mk dv/formal/formal.mk dv/gl/gl.mk dv/tx/unit/*/unit.mk dv/tx/tx.mk dv/tx/gl/gl.mk dv/cf/unit/*/unit.mk dv/cf/cf.mk dv/cf/formal/formal.mk)
 TEST_TARGETS := $(UNIT_TESTS) $(if $(wildcard dv/tb/tb.mk),$(filter-out $(UNIT_TESTS),test-top))
 
 .PHONY: help lint test test-long elab synth synth-tx synth-cf pnr pnr-equiv coverage mutants mutants-ci mutants-draw \
