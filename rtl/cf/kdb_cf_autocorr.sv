@@ -18,6 +18,8 @@ module kdb_cf_autocorr
   localparam int LIMB_W = 15;
   localparam int PRODUCT_W = 2 * Y_W;
   localparam int TERM_W = PRODUCT_W + 1;
+  localparam int LOW_W = 32;
+  localparam int HIGH_W = PRODUCT_W - LOW_W;
 
   typedef struct packed {
     logic        first;
@@ -135,35 +137,89 @@ module kdb_cf_autocorr
     row_ctl_q <= {row_ctl_q[MUL_STAGES-2:0], row_in};
   end
 
-  // Add the products of one row
-  logic                     term_valid_q;
-  row_ctl_t                 term_ctl_q;
-  logic signed [TERM_W-1:0] term_r0_q;
-  logic signed [TERM_W-1:0] term_re_q;
-  logic signed [TERM_W-1:0] term_im_q;
-  row_ctl_t                 product_ctl;
+  // Add the products of one row, the low half first
+  // A 57-bit add in one stage was a ripple chain longer than the clock, so
+  // the low half and its carry are registered with the high operands, and
+  // the high half is added in the next stage.
+  typedef struct packed {
+    logic                     carry;
+    logic [LOW_W-1:0]         low;
+    logic signed [HIGH_W-1:0] a_high;
+    logic signed [HIGH_W-1:0] b_high;
+  } part_t;
+
+  logic     part_valid_q;
+  row_ctl_t part_ctl_q;
+  part_t    part_r0_q;
+  part_t    part_re_q;
+  part_t    part_im_q;
+  row_ctl_t product_ctl;
 
   assign product_ctl = row_ctl_q[MUL_STAGES-1];
 
+  // Form a + b, or a - b as a + ~b + 1, with the low half and its carry
+  function automatic part_t low_part(logic signed [PRODUCT_W-1:0] a, logic signed [PRODUCT_W-1:0] b,
+                                     logic subtract);
+    logic [PRODUCT_W-1:0] b_operand;
+    part_t part;
+    b_operand = subtract ? ~b : b;
+    {part.carry, part.low} = {1'b0, a[LOW_W-1:0]} + {1'b0, b_operand[LOW_W-1:0]}
+        + (LOW_W + 1)'(subtract);
+    part.a_high = a[PRODUCT_W-1:LOW_W];
+    part.b_high = b_operand[PRODUCT_W-1:LOW_W];
+    return part;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      term_valid_q <= 1'b0;
+      part_valid_q <= 1'b0;
     end else begin
-      term_valid_q <= row_valid_q[MUL_STAGES-1];
+      part_valid_q <= row_valid_q[MUL_STAGES-1];
     end
   end
 
   always_ff @(posedge clk) begin
     if (row_valid_q[MUL_STAGES-1]) begin
-      term_ctl_q <= product_ctl;
-      term_r0_q  <= TERM_W'(ii) + TERM_W'(qq);
+      part_ctl_q <= product_ctl;
+      part_r0_q  <= low_part(ii, qq, 1'b0);
       if (product_ctl.first) begin
-        term_re_q <= '0;
-        term_im_q <= '0;
+        part_re_q <= '0;
+        part_im_q <= '0;
       end else begin
-        term_re_q <= TERM_W'(i_prev_i) + TERM_W'(q_prev_q);
-        term_im_q <= TERM_W'(q_prev_i) - TERM_W'(i_prev_q);
+        part_re_q <= low_part(i_prev_i, q_prev_q, 1'b0);
+        part_im_q <= low_part(q_prev_i, i_prev_q, 1'b1);
       end
+    end
+  end
+
+  // Add the high halves with the low carry
+  logic                     term_valid_q;
+  row_ctl_t                 term_ctl_q;
+  logic signed [TERM_W-1:0] term_r0_q;
+  logic signed [TERM_W-1:0] term_re_q;
+  logic signed [TERM_W-1:0] term_im_q;
+
+  function automatic logic signed [TERM_W-1:0] high_part(part_t part);
+    logic [TERM_W-LOW_W-1:0] high;
+    high = (TERM_W - LOW_W)'($signed(part.a_high)) + (TERM_W - LOW_W)'($signed(part.b_high)) +
+        (TERM_W - LOW_W)'(part.carry);
+    return {high, part.low};
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_valid_q <= 1'b0;
+    end else begin
+      term_valid_q <= part_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (part_valid_q) begin
+      term_ctl_q <= part_ctl_q;
+      term_r0_q  <= high_part(part_r0_q);
+      term_re_q  <= high_part(part_re_q);
+      term_im_q  <= high_part(part_im_q);
     end
   end
 
@@ -216,7 +272,7 @@ module kdb_cf_autocorr
       .busy_o      (window_busy)
   );
 
-  assign busy_o = row_valid_q != '0 || term_valid_q || gate_valid_q || window_busy;
+  assign busy_o = row_valid_q != '0 || part_valid_q || term_valid_q || gate_valid_q || window_busy;
 
   // Track the rows of the gate in flight
   logic [N_W-1:0] rows_seen_q;

@@ -23,7 +23,14 @@ module kdb_cf_autocorr_window
   localparam int OLDEST_W = $clog2(WINDOW_MAX);
   localparam int TAG_INDEX_W = $clog2(TAIL_MAX);
 
+  localparam int HALF_W = R_W / 2;
+  localparam int PARTS = 3;
+  localparam int PART_R0 = 0;
+  localparam int PART_RE = 1;
+  localparam int PART_IM = 2;
+
   typedef logic signed [R_W-1:0] sum_t;
+  typedef logic [HALF_W-1:0] half_t;
 
   // Window of the line, taken from its first gate
   logic [W_W-1:0] window_q;
@@ -153,15 +160,25 @@ module kdb_cf_autocorr_window
     end
   end
 
-  // Form the change of the window sum
+  // Form the change of the window sum, the low half first
+  // A 64-bit add in one stage missed the clock in some runs, so each add of the
+  // window is split into halves a stage apart. The high halves of the change
+  // and of the sum take the cycle after their low halves, which is free
+  // because steps are never in consecutive cycles.
   logic emit_q;
   logic start_q;
   logic step_q;
   logic [COUNT_W-1:0] out_count_q;
   tag_t out_tag_q;
-  sum_t diff_r0_q;
-  sum_t diff_re_q;
-  sum_t diff_im_q;
+  half_t [PARTS-1:0] diff_low_q;
+  logic [PARTS-1:0] diff_carry_q;
+  half_t [PARTS-1:0] new_high_q;
+  half_t [PARTS-1:0] old_high_q;
+  sum_t [PARTS-1:0] new_value;
+  sum_t [PARTS-1:0] old_value;
+
+  assign new_value = {new_im, new_re, new_r0};
+  assign old_value = {old_im, old_re, old_r0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,49 +195,92 @@ module kdb_cf_autocorr_window
       start_q     <= line_start;
       out_count_q <= count;
       out_tag_q   <= tail == '0 ? gate_tag_i : tag_q[tag_index];
-      diff_r0_q   <= new_r0 - old_r0;
-      diff_re_q   <= new_re - old_re;
-      diff_im_q   <= new_im - old_im;
+      for (int part = 0; part < PARTS; part++) begin
+        {diff_carry_q[part], diff_low_q[part]} <= {1'b0, new_value[part][HALF_W-1:0]}
+            + {1'b0, ~old_value[part][HALF_W-1:0]} + (HALF_W + 1)'(1);
+        new_high_q[part] <= new_value[part][R_W-1:HALF_W];
+        old_high_q[part] <= old_value[part][R_W-1:HALF_W];
+      end
     end
   end
 
-  // Add it to the window sum
-  logic valid_q;
-  logic [COUNT_W-1:0] sum_count_q;
-  tag_t sum_tag_q;
-  sum_t sum_r0_q;
-  sum_t sum_re_q;
-  sum_t sum_im_q;
+  // Add the high half of the change and the low half of the sum
+  logic emit_high_q;
+  logic start_high_q;
+  logic step_high_q;
+  logic [COUNT_W-1:0] high_count_q;
+  tag_t high_tag_q;
+  half_t [PARTS-1:0] diff_high_q;
+  half_t [PARTS-1:0] sum_low_q;
+  logic [PARTS-1:0] sum_carry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= 1'b0;
+      step_high_q <= 1'b0;
+      emit_high_q <= 1'b0;
     end else begin
-      valid_q <= emit_q;
+      step_high_q <= step_q;
+      emit_high_q <= emit_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (step_q) begin
-      sum_r0_q    <= (start_q ? '0 : sum_r0_q) + diff_r0_q;
-      sum_re_q    <= (start_q ? '0 : sum_re_q) + diff_re_q;
-      sum_im_q    <= (start_q ? '0 : sum_im_q) + diff_im_q;
-      sum_count_q <= out_count_q;
-      sum_tag_q   <= out_tag_q;
+      start_high_q <= start_q;
+      high_count_q <= out_count_q;
+      high_tag_q   <= out_tag_q;
+      for (int part = 0; part < PARTS; part++) begin
+        diff_high_q[part] <= new_high_q[part] + ~old_high_q[part] + HALF_W'(diff_carry_q[part]);
+        {sum_carry_q[part], sum_low_q[part]} <= {1'b0, start_q ? half_t'(0) : sum_low_q[part]}
+            + {1'b0, diff_low_q[part]};
+      end
     end
   end
+
+  // Add the high half of the sum
+  logic valid_q;
+  logic [COUNT_W-1:0] sum_count_q;
+  tag_t sum_tag_q;
+  half_t [PARTS-1:0] sum_high_q;
+  sum_t sum_r0;
+  sum_t sum_re;
+  sum_t sum_im;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= emit_high_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_high_q) begin
+      sum_count_q <= high_count_q;
+      sum_tag_q   <= high_tag_q;
+      for (int part = 0; part < PARTS; part++) begin
+        sum_high_q[part] <= (start_high_q ? '0 : sum_high_q[part]) + diff_high_q[part]
+            + HALF_W'(sum_carry_q[part]);
+      end
+    end
+  end
+
+  // The low halves hold until the next step's second cycle, after the output
+  assign sum_r0 = {sum_high_q[PART_R0], sum_low_q[PART_R0]};
+  assign sum_re = {sum_high_q[PART_RE], sum_low_q[PART_RE]};
+  assign sum_im = {sum_high_q[PART_IM], sum_low_q[PART_IM]};
 
   always_comb begin
     corr_o       = '0;
     corr_o.valid = valid_q;
-    corr_o.r0    = sum_r0_q;
-    corr_o.r1_re = sum_re_q;
-    corr_o.r1_im = sum_im_q;
+    corr_o.r0    = sum_r0;
+    corr_o.r1_re = sum_re;
+    corr_o.r1_im = sum_im;
     corr_o.count = sum_count_q;
     corr_o.tag   = sum_tag_q;
   end
 
-  assign busy_o = tail_left_q != '0 || step_q || valid_q;
+  assign busy_o = tail_left_q != '0 || step_q || step_high_q || valid_q;
 
 `ifndef SYNTHESIS
   a_steps_apart :
@@ -249,7 +309,7 @@ module kdb_cf_autocorr_window
   else $error("window gate count outside 1 to W");
 
   a_r0_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> !sum_r0_q[R_W-1])
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> !sum_r0[R_W-1])
   else $error("negative R0 window sum");
 `endif
 

@@ -31,7 +31,7 @@ module tb_kdb_cf_smoke;
   parameter int W = 3;
   localparam int S = L * B;
   localparam int TAIL = W / 2;
-  localparam int PIPELINE_DEPTH = 49;
+  localparam int PIPELINE_DEPTH = 51;
   localparam int HANDOVER = 2;
   localparam int ENSEMBLES = 4;
   localparam int BEATS_OUT = S * D;
