@@ -32,6 +32,8 @@ module kdb_cf_cordic
       5
   };
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(1) << (ANGLE_W - 1);
+  localparam int LOW_W = CORDIC_W / 2;
+  localparam int HIGH_W = CORDIC_W - LOW_W;
 
   // Copies of the sign of y, one for each group of adder bits and one for z
   localparam int GROUP_W = 12;
@@ -51,6 +53,20 @@ module kdb_cf_cordic
   // less than a factor of four, which the range check below asserts.
   (* keep *)
   logic        [  COPIES-1:0] negative_q[  CORDIC_STAGES];
+
+  // Add with a carry-select high half
+  // A 34-bit add built as one ripple chain missed the clock, so the high half
+  // is formed for both carries alongside the low half and picked by its carry.
+  function automatic logic [CORDIC_W-1:0] carry_select(logic [CORDIC_W-1:0] a,
+                                                       logic [CORDIC_W-1:0] b, logic carry_in);
+    logic [LOW_W:0] low;
+    logic [HIGH_W-1:0] high_no_carry;
+    logic [HIGH_W-1:0] high_carry;
+    low = {1'b0, a[LOW_W-1:0]} + {1'b0, b[LOW_W-1:0]} + (LOW_W + 1)'(carry_in);
+    high_no_carry = a[CORDIC_W-1:LOW_W] + b[CORDIC_W-1:LOW_W];
+    high_carry = a[CORDIC_W-1:LOW_W] + b[CORDIC_W-1:LOW_W] + HIGH_W'(1);
+    return {low[LOW_W] ? high_carry : high_no_carry, low[LOW_W-1:0]};
+  endfunction
 
   // Rotate the left half plane by pi
   logic signed [CORDIC_W-1:0] x_start;
@@ -100,8 +116,8 @@ module kdb_cf_cordic
     assign y_shifted = y[i] >>> i;
 
     // Add y to x when y is not negative, subtract it otherwise, and x from y the other way
-    assign x_next = x[i] + (y_shifted ^ x_invert) + CORDIC_W'(x_invert[0]);
-    assign y_next = y[i] + (x_shifted ^ y_invert) + CORDIC_W'(y_invert[0]);
+    assign x_next = carry_select(x[i], y_shifted ^ x_invert, x_invert[0]);
+    assign y_next = carry_select(y[i], x_shifted ^ y_invert, y_invert[0]);
 
     always_ff @(posedge clk) begin
       x[i+1] <= x_next;
