@@ -182,6 +182,7 @@ class CfModel:
         self.regs = {name: rm.reset_word(name, self.capacity, self.lanes, self.fifo_depth)
                      for name in rm.REGISTERS}
         self.coef = np.zeros((PAGES, PAGE_ROWS, PAGE_ROWS), dtype=np.int64)
+        self.flags_seen = 0
         self.mode = IDLE
         self.actions = []
         self.current = None
@@ -215,6 +216,7 @@ class CfModel:
 
     def _flag(self, name):
         self.regs["FLAGS"] |= 1 << FLAG[name]
+        self.flags_seen |= 1 << FLAG[name]
 
     def _count(self, name, amount=1):
         self.regs[name] = min(COUNT_MAX, self.regs[name] + amount)

@@ -64,7 +64,7 @@ def sample_model(model):
     for ens in model.ensembles:
         if ens.kept and ens.out_end > ens.out_start:
             sample_settings(ens.settings)
-    flags = model.regs["FLAGS"]
+    flags = model.flags_seen
     names = [entry for entry in ERROR_ROWS]
     import kdb_cf_model as km
     for name in names:

@@ -117,6 +117,7 @@ class CfEnv:
         self.name = name
         self.log = dut._log
         self.rng = random.Random(SEED * 7919 + sum(map(ord, name)))
+        self.cycle_rng = random.Random(SEED * 104729 + sum(map(ord, name)))
         self.cycle = 0
         self.events = []
         self.resets = []
@@ -124,7 +125,7 @@ class CfEnv:
         self.ins = []
         self.accesses = []
         self.problems = []
-        self.source = Source(self.rng)
+        self.source = Source(self.cycle_rng)
         self.ready_mode = "high"
         self.ready_probability = 1.0
         self.ready_pattern = None
@@ -284,7 +285,7 @@ class CfEnv:
             return 1
         if self.ready_mode == "low":
             return 0
-        return int(self.rng.random() < self.ready_probability)
+        return int(self.cycle_rng.random() < self.ready_probability)
 
     def set_ready(self, mode="high", probability=1.0, pattern=None):
         self.ready_mode, self.ready_probability, self.ready_pattern = mode, probability, pattern

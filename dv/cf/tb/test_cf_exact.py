@@ -13,7 +13,7 @@ DIRECTED = [
                                      filter=("fir", [1.0])), "random", "random", True),
     ("throughput settings", dict(n=16, m=14, beams=4, lines=1, gates=256, window=5,
                                  filter=("regression", 2), power_db=40), "half", "random", True),
-    ("32 slots", dict(n=4, m=3, beams=4, lines=8, gates=16, window=2, filter=("regression", 0)),
+    ("32 slots", dict(n=4, m=3, beams=4, lines=8, gates=16, window=6, filter=("regression", 0)),
      "random", "random", False),
     ("odd sizes", dict(n=3, m=2, beams=2, lines=3, gates=9, window=7,
                        filter=("fir", [0.5, -0.5])), "full", "random", True),

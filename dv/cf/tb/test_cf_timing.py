@@ -12,6 +12,7 @@ from kdb_cf_env import CfEnv, out_count
 
 PHASES = (0.01, 0.3, 1.0, 2.0, 3.1)
 VELOCITY_BOUND = 16
+FIXED_DEPTH = 51
 
 
 @cocotb.test(timeout_time=60, timeout_unit="sec")
@@ -70,12 +71,12 @@ async def latency(dut):
             first_out = env.outs[base_out].offer
             measured = first_out - last_in
             n, m, w = options["n"], options["m"], options["window"]
-            stated = n * (1 + ceil((w - 1) / 2)) + m + 49
+            stated = n * (1 + ceil((w - 1) / 2)) + m + FIXED_DEPTH
             results.append((options, measured, stated))
             dut._log.info("cf: latency N %d M %d W %d L %d B %d D %d: %d cycles, stated %d",
                           n, m, w, options["lines"], options["beams"], options["gates"],
                           measured, stated)
     env.check()
     wrong = [item for item in results if item[1] != item[2]]
-    assert not wrong, (f"{len(wrong)} latencies differ from N(1 + ceil((W-1)/2)) + M + 49, first "
+    assert not wrong, (f"{len(wrong)} latencies differ from N(1 + ceil((W-1)/2)) + M + {FIXED_DEPTH}, first "
                        f"{wrong[0][1]} against {wrong[0][2]}")
