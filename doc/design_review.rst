@@ -207,3 +207,88 @@ plan. The tests named in the last column run in CI.
      - ``hv_fault`` raised between clock edges and with the clock held,
        a restart refused while it is high (``make test-tx-safety``), and the
        clamp wrapper's own test (``make test-tx-fault``)
+
+Color-flow processor
+--------------------
+
+The plan of the color-flow processor was reviewed in the same way before its
+RTL was written, by a reviewer who had the requirements, the plan and the
+slice's output stream section. Every case below was fixed in the plan. The
+tests named in the last column run in CI unless the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 16
+     - A firing lost whole shifts every later ensemble, and RUN set again on
+       a live stream does not realign. With L = 2, B = 4 and N = 8, a late
+       descriptor makes the slice commit no line for firing (3, 1), so
+       firing (4, 0) is stored as (3, 1) and every slow-time vector mixes
+       two line positions from then on, unflagged. RUN set on a live stream
+       starts at line position 0 only one time in L.
+     - major
+     - RUN is set only while no line is in flight, before the transmit
+       sequence starts. The slice flags every error that loses a line, and
+       the specification states the recovery: stop the sequence, drain,
+       set RUN again.
+     - A lost firing followed by stop, drain and re-arm with the next
+       ensembles bit-exact, and the stream armed while quiet with the first
+       ensemble bit-exact (``make test-cf-errors``)
+   * - 17
+     - Rounding y to the input's scale misses the velocity target at low
+       power. At M = 2 and W = 1, with flow at 2^10 LSB² under strong
+       clutter, the rounding of y gives about 13 mrad of phase error
+       against a bound of 1.5 mrad.
+     - major
+     - y keeps six fraction bits (28 bits), R0 and R1 are widened, and
+       their products are built from limbs.
+     - The estimate test over 1,000 ensembles, whose M = 2, W = 1 gates at
+       the power floor all meet the bound (``make test-cf-accuracy``, which
+       still fails on gates of high variance, see the known issues), and
+       the throughput test's settings bit-exact against the model
+       (``make test-cf-throughput``)
+   * - 18
+     - The window tail of an ensemble's last line waits for the next
+       ensemble. With N = 16, B = 4, L = 1, D = 256 and W = 5, gates 254 and
+       255 of slot 3 and its ``tlast`` leave only when another ensemble is
+       read, never after the last one, and a RUN clear never reaches idle.
+     - critical
+     - Each line's tail is emitted at that line's end. The reader leaves
+       ⌈(W−1)/2⌉ gate slots free at the end of every line.
+     - Every beat of the fourth of four back-to-back ensembles
+       (``make test-cf-throughput``), a RUN clear after one ensemble
+       reaching idle with all its beats out (``make test-cf-errors``), and
+       the tail of a line with nothing after it in the autocorrelation
+       unit test (``make test-cf-autocorr``)
+   * - 19
+     - A long line's fault arrives after its ensemble has closed. With
+       N = 2, L = 1, B = 1 and D = 8, the round-1 line has nine beats. Beat 7
+       closes the firing and hands the buffer over, and beat 8 then matches
+       two rows of the error table, so the fault bit has no defined place.
+     - major
+     - A beam line ends at its ``tlast``. Beats after the D-th are not
+       written and set the slot's fault bit, which is final before the
+       firing closes.
+     - A long line in the last firing of an ensemble, bit-exact with the
+       fault flag on that slot (``make test-cf-errors``, and the ingest
+       unit test ``make test-cf-ingest``)
+   * - 20
+     - A filter page is released with its buffer while the lanes still use
+       it. Ensemble k runs on page 0 with the select already on page 1. The
+       buffer is freed at the last read, a write to page 0 is accepted one
+       cycle later, and the last gate of ensemble k is filtered with a
+       changed column.
+     - major
+     - A page stays in use until the clutter lanes have taken its last
+       column for the ensemble's last gate.
+     - Page writes in the cycles before and after the release, checking
+       ``pslverr`` and bit-exact output (``make test-cf-errors``), the
+       clutter filter's unit test with the page changed at once after its
+       release (``make test-cf-clutter``), and the proof that a page in
+       use is never written (``make formal``)
