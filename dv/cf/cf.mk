@@ -47,17 +47,17 @@ cf_pytest = mkdir -p $(CF_BUILD)/$(1) && \
   tail -n 5 $(CF_BUILD)/$(1)/pytest.log ; \
   python3 dv/tb/check_results.py --case $@ $(CF_BUILD)/$(1)
 
-UNIT_TESTS += test-cf-model test-cf-estimate
+UNIT_TESTS += test-cf-model test-cf-accuracy
 
-.PHONY: test-cf-model test-cf-estimate
+.PHONY: test-cf-model test-cf-accuracy
 
 # Model, host call and slow-time simulator self-tests, without RTL
 test-cf-model:
 	@$(call cf_pytest,model,dv/cf/model/tests,)
 
 # Estimate accuracy of the specified arithmetic over random ensembles, model only
-test-cf-estimate:
-	@$(call cf_pytest,estimate,dv/cf/model/accuracy,CF_ENSEMBLES=$(CF_ENSEMBLES) KDB_SEED=$(CF_SEED))
+test-cf-accuracy:
+	@$(call cf_pytest,accuracy,dv/cf/model/accuracy,CF_ENSEMBLES=$(CF_ENSEMBLES) KDB_SEED=$(CF_SEED))
 
 UNIT_TESTS += test-cf-top test-cf-errors test-cf-reset test-cf-throughput
 UNIT_COVERAGE += coverage-cf-top
