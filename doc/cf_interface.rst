@@ -314,9 +314,12 @@ cycle, so one more beat can be accepted and kept, and is then low
 (``STATUS.holding``) from the second cycle after the first beat was
 accepted until a buffer is freed or for at most ``HOLD`` cycles. If a buffer is freed in time, the ensemble starts there and nothing
 is lost. Otherwise the block discards the whole ensemble
-(``STATUS.discarding``): it accepts its beats without storing them, still
-counting its firings, and at its end counts it in ``ENS_LOST`` and sets
-``FLAGS.lost``. The ensemble after it is treated like any other. With
+(``STATUS.discarding``). It decides so in the last cycle of the hold-off,
+which is cycle a + 1 + ``HOLD`` when the first beat was accepted in cycle
+a, and counts the ensemble in ``ENS_LOST`` with ``FLAGS.lost`` in that
+cycle, so both read the new value from cycle a + 4 + ``HOLD``. It then
+accepts the ensemble's beats without storing them, still counting its
+firings. The ensemble after it is treated like any other. With
 ``HOLD`` at 0 an ensemble that finds no free buffer is discarded at once.
 Set ``HOLD`` below the number of cycles that the sender can absorb, so that
 the block never overflows the sender's FIFO (the slice's output FIFO holds
@@ -383,7 +386,18 @@ one beat accepted after it wait.
 A line can match two rows (a short line that is also marked). It is then
 counted in both. A beat that starts a firing while an earlier line of the
 same beam is still open also ends that line, and it counts as short when
-it had fewer than D beats. A dropped beat changes no line and no firing.
+it had fewer than D beats. That line then counts in both ``LINES_SHORT``
+and ``LINES_FILLED``. The other open lines that a closure ends count in
+``LINES_FILLED`` only, whatever their length, because their own beams did
+not end them. A line that a closure ends counts in ``LINES_FILLED`` and
+sets its slot's fault bit even when it already had D beats, because its
+``tlast`` never came. It then takes one cycle of zero fill and gets no
+zero gate. A dropped beat changes no line and no firing.
+
+An ensemble that is discarded after the hold-off is checked like any
+other. Its line shape errors and dropped beats are counted and flagged as
+above, and its zero fill holds ``s_axis_tready`` low for the same cycles,
+but nothing is written and no fault bit is kept.
 
 A firing that is missing whole from the stream cannot be told apart from
 the next one, so such a loss shifts the order of every later ensemble, with
@@ -408,7 +422,11 @@ on:
 * an ensemble waiting at its first beat in the hold-off is not started, and
   its beat is accepted as an idle beat,
 * an ensemble being discarded after the hold-off stops being discarded, and
-  its remaining beats are idle beats,
+  its remaining beats are idle beats. It stays counted once in
+  ``ENS_LOST`` and is not counted in ``ENS_STOPPED``,
+* a zero fill stops. The line being filled and the lines still waiting for
+  their fill do not count in ``LINES_FILLED``, the waiting beats are idle
+  beats, and ``s_axis_tready`` is high again from cycle w + 2,
 * every full ensemble and the one being read are read and delivered whole,
 * every beat is accepted and discarded as an idle beat.
 
@@ -421,7 +439,8 @@ Counters and flags
 Every flag of ``FLAGS`` is sticky and cleared by writing 1 to its bit.
 ``irq`` is high in cycle c + 1 when any bit of ``FLAGS`` and ``IRQ_MASK``
 is set in cycle c, so it follows a write to either register by one cycle.
-Every counter stops at 2^32 − 1. When the last beat of an ensemble leaves
+Every counter stops at 2^32 − 1 and stays there until reset, while each
+further event still sets its flag. When the last beat of an ensemble leaves
 the output in cycle p, ``ENS_DELIVERED`` and ``FLAGS.delivered`` read the
 new value from cycle p + 3, and ``irq`` can rise in p + 4.
 
@@ -484,19 +503,32 @@ Hold-off at a handover
 ~~~~~~~~~~~~~~~~~~~~~~
 
 An ensemble of S slots arrives in N·S·D cycles at one beat a cycle. The
-reader leaves ⌈(W − 1)/2⌉ gate slots of N cycles free after every line for
-the window's tail, and frees the buffer at its last read, before the tail
-of the last line. With back-to-back ensembles at one beat a cycle, ensemble
-k + 2 finds no free buffer at its first beat while ensemble k is still
-being read, and ``s_axis_tready`` is low from the second cycle after that
-beat is accepted for
+reader needs longer for it. It leaves ⌈(W − 1)/2⌉ gate slots of N cycles
+free after every line but the last for the window's tail, frees the buffer
+at its last read, then waits max(N·⌈(W − 1)/2⌉, M) cycles for the last
+line's tail and the last gate's rows, and can take the next full buffer 2
+cycles later. It therefore starts one buffer every
 
-  H = N·(S − 1)·⌈(W − 1)/2⌉ + 2
+  P = N·S·D + N·(S − 1)·⌈(W − 1)/2⌉ + max(N·⌈(W − 1)/2⌉, M) + 2
 
-cycles, where 2 is the fixed handover latency. H does not grow from one
-ensemble to the next, and ensembles 0 and 1 of a run are not held off. Set
-``HOLD`` to at least H to lose no ensemble at that rate. ``make
-test-cf-smoke`` measures H and checks it against this formula.
+cycles when a full buffer is always waiting. Send back-to-back ensembles at
+one beat a cycle with the output ready, starting with both buffers free and
+the reader idle (as after arming), and ensembles 0 and 1 of that sequence
+are not held off. Every later ensemble finds no free buffer at its first
+beat, and ``s_axis_tready`` is low from the second cycle after that beat is
+accepted for at most
+
+  H = N·(S − 1)·⌈(W − 1)/2⌉ + max(N·⌈(W − 1)/2⌉, M) + 2
+
+cycles. Because M is at most N, H is N·S·⌈(W − 1)/2⌉ + 2 for W of 2 or
+more, and M + 2 for W = 1. Only the hold-off of ensemble 2 is shorter, at
+N·(S − 1)·⌈(W − 1)/2⌉ + 2 cycles, because the reader took ensemble 0 as
+soon as it was full. Every later hold-off is exactly H, which stretches the
+input to the reader's rate of one ensemble every P cycles, so the hold-off
+stays the same from one ensemble to the next. Set ``HOLD`` to at least H to
+lose no ensemble at that rate. ``make test-cf-smoke`` measures the
+hold-offs of ensembles 0 to 4 of such a sequence in several shapes and
+checks them against these formulas.
 
 Requests that meet
 ------------------
@@ -533,6 +565,12 @@ Requests that meet
        ensemble
      - The ensemble takes the old value. The next ensemble takes the new
        one.
+   * - ``PAGE_SEL`` or ``THRESHOLD`` written while the first beat of an
+       ensemble waits in the hold-off
+     - The start cycle of that ensemble is the cycle in which the hold-off
+       ends with a free buffer, so it takes the new value when w + 1 is that
+       cycle or earlier. An ensemble discarded after the hold-off claims no
+       page.
    * - Flag set and write-one-to-clear in one cycle
      - The flag stays set.
    * - Counter increment in the cycle of a read
