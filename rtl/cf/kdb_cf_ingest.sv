@@ -325,9 +325,12 @@ module kdb_cf_ingest
         start_try = 1'b1;
       end else if (head_first && started_q[head_tid]) begin
         // Close the firing on a repeated first beat and keep the beat
-        fill_d         = beam_used & ~ended_q;
-        fill_closing_d = 1'b1;
-        event_d.closed = 1'b1;
+        // The beam's own line ends here, so it counts as short below D
+        // beats. Lines of other beams are only cut and count as filled.
+        fill_d             = beam_used & ~ended_q;
+        fill_closing_d     = 1'b1;
+        event_d.closed     = 1'b1;
+        event_d.short_line = !ended_q[head_tid] && !gate_past[head_tid];
       end else if (head_first || (ens_open_q && started_q[head_tid] && !ended_q[head_tid])) begin
         line_beat = 1'b1;
       end else begin

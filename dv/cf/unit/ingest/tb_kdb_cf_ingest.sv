@@ -272,6 +272,7 @@ module tb_kdb_cf_ingest;
       m_line_beat(beat);
     end else if (beat.first && m_started[b]) begin
       m_events[EV_CLOSED]++;
+      if (!m_ended[b] && m_gate[b] < D) m_events[EV_SHORT]++;
       for (int other = 0; other < B; other++) begin
         if (!m_ended[other]) begin
           m_events[EV_FILLED]++;
@@ -748,6 +749,21 @@ module tb_kdb_cf_ingest;
     end_case("repeated first beat",
              m_events[EV_CLOSED] == 1 && m_events[EV_FILLED] == 2 && stall_cycles == 4 + 8 + 1,
              $sformatf(": %0d stall cycles", stall_cycles));
+
+    // Line ended short by its own beam's next first beat
+    begin_case();
+    fresh(2, 1, 2, 16);
+    plain_firing();
+    length[0] = 5;
+    ends[0]   = 0;
+    length[1] = 0;
+    add_firing(0, length, starts, ends, marks);
+    add_clean(0, 3);
+    send(stream);
+    wait_done();
+    end_case("short line closed by its own beam",
+             m_events[EV_SHORT] == 1 && m_events[EV_FILLED] == 2 && m_events[EV_CLOSED] == 1
+             && stall_cycles == 11 + 16 + 1, $sformatf(": %0d stall cycles", stall_cycles));
 
     // First beat of an open line while another beam has not started
     begin_case();
