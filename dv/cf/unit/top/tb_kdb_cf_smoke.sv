@@ -31,9 +31,12 @@ module tb_kdb_cf_smoke;
   parameter int W = 3;
   localparam int S = L * B;
   localparam int TAIL = W / 2;
-  localparam int PIPELINE_DEPTH = 51;
+  localparam int PIPELINE_DEPTH = 52;
   localparam int HANDOVER = 2;
-  localparam int ENSEMBLES = 4;
+  localparam int END_GAP = N * TAIL > M ? N * TAIL : M;
+  localparam int FIRST_HOLD = N * (S - 1) * TAIL + HANDOVER;
+  localparam int STEADY_HOLD = N * (S - 1) * TAIL + END_GAP + HANDOVER;
+  localparam int ENSEMBLES = 6;
   localparam int BEATS_OUT = S * D;
   localparam logic [63:0] ZERO_WORD = 64'h0001_0000_0000_0000;
 
@@ -323,13 +326,14 @@ module tb_kdb_cf_smoke;
       $display("ensemble %0d: first beat held %0d cycles, other beats %0d, latency %0d cycles", e,
                held_cycles[e], stalled_cycles[e], first_out_cycle[e] - last_in_cycle[e]);
     end
-    $display("hold-off at a handover %0d cycles (N %0d, S %0d, D %0d, W %0d)",
-             held_cycles[ENSEMBLES-1] + stalled_cycles[ENSEMBLES-1], N, S, D, W);
-    check(held_cycles[ENSEMBLES-1] + stalled_cycles[ENSEMBLES-1] == N * (S - 1) * TAIL + HANDOVER,
-          $sformatf("hold-off differs from N*(S-1)*ceil((W-1)/2) + %0d = %0d", HANDOVER,
-                    N * (S - 1) * TAIL + HANDOVER));
-    for (int e = 1; e < ENSEMBLES - 1; e++) begin
-      check(held_cycles[e] + stalled_cycles[e] == 0, $sformatf("ensemble %0d held off", e));
+    // Check the first handover and the steady hold-off after it
+    for (int e = 1; e < ENSEMBLES; e++) begin
+      automatic int expected = e < 3 ? 0 : e == 3 ? FIRST_HOLD : STEADY_HOLD;
+      $display("hold-off at a handover, ensemble %0d of the sequence: %0d cycles, expected %0d",
+               e - 1, held_cycles[e] + stalled_cycles[e], expected);
+      check(held_cycles[e] + stalled_cycles[e] == expected, $sformatf(
+            "ensemble %0d held off %0d cycles, expected %0d (N %0d, M %0d, S %0d, D %0d, W %0d)",
+            e - 1, held_cycles[e] + stalled_cycles[e], expected, N, M, S, D, W));
     end
     expect_reg(ADDR_ENS_DELIVERED, 32'(ENSEMBLES), "ENS_DELIVERED");
     expect_reg(ADDR_ENS_LOST, 32'd0, "ENS_LOST");

@@ -9,9 +9,13 @@ UNIT_TESTS += test-cf-smoke
 .PHONY: test-cf-smoke coverage-cf-smoke
 
 # Run the block alone: one ensemble of zeros, back-to-back ensembles, stalls
-# and a stop, in a small shape and in the shape with the most gates in flight
+# and a stop, in a small shape, in the shape with the most gates in flight,
+# and in shapes whose hold-off ends on the window tail or on the rows (W 1)
 CF_SMOKE_SHAPES := small:-G,N=4,-G,M=3,-G,L=2,-G,B=2,-G,D=16,-G,W=3 \
-  credits:-G,N=2,-G,M=2,-G,L=1,-G,B=1,-G,D=64,-G,W=8
+  credits:-G,N=2,-G,M=2,-G,L=1,-G,B=1,-G,D=64,-G,W=8 \
+  wide:-G,N=16,-G,M=14,-G,L=1,-G,B=4,-G,D=16,-G,W=5 \
+  lines:-G,N=6,-G,M=6,-G,L=3,-G,B=1,-G,D=24,-G,W=2 \
+  window1:-G,N=8,-G,M=5,-G,L=1,-G,B=3,-G,D=32,-G,W=1
 
 test-cf-smoke:
 	@mkdir -p $(CF_SMOKE_BUILD)
