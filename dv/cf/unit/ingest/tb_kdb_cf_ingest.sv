@@ -314,6 +314,8 @@ module tb_kdb_cf_ingest;
   int   stall_run;
   int   longest_stall;
   int   write_buffer   [int];
+  int   first_beat_cycle;
+  int   lost_delay;
   bit   reading;
   logic reading_buffer;
 
@@ -328,6 +330,10 @@ module tb_kdb_cf_ingest;
         beat.last  = s_axis_tlast;
         m_beat(beat);
       end
+      if (s_axis_tvalid && s_axis_tready && s_axis_tuser[0] && s_axis_tid == '0) begin
+        first_beat_cycle = cycle;
+      end
+      if (events.lost) lost_delay = cycle - first_beat_cycle;
       if (s_axis_tvalid && !s_axis_tready) begin
         stall_cycles++;
         stall_run++;
@@ -765,6 +771,33 @@ module tb_kdb_cf_ingest;
              m_events[EV_SHORT] == 1 && m_events[EV_FILLED] == 2 && m_events[EV_CLOSED] == 1
              && stall_cycles == 11 + 16 + 1, $sformatf(": %0d stall cycles", stall_cycles));
 
+    // Line with D beats and no tlast, closed by its own beam
+    begin_case();
+    fresh(2, 1, 2, 8);
+    plain_firing();
+    ends[0] = 0;
+    add_firing(0, length, starts, ends, marks);
+    add_clean(0, 3);
+    send(stream);
+    wait_done();
+    end_case("whole line closed without tlast",
+             m_events[EV_SHORT] == 0 && m_events[EV_FILLED] == 1 && stall_cycles == 1 + 1,
+             $sformatf(": %0d stall cycles, slot 0 fault", stall_cycles));
+
+    // Another beam's open line cut by a closure counts only as filled
+    begin_case();
+    fresh(2, 1, 2, 8);
+    plain_firing();
+    length[1] = 3;
+    ends[1]   = 0;
+    add_firing(0, length, starts, ends, marks);
+    add_clean(0, 3);
+    send(stream);
+    wait_done();
+    end_case("other beam cut by a closure",
+             m_events[EV_SHORT] == 0 && m_events[EV_FILLED] == 1 && m_events[EV_CLOSED] == 1,
+             $sformatf(": %0d stall cycles", stall_cycles));
+
     // First beat of an open line while another beam has not started
     begin_case();
     fresh(2, 1, 2, 8);
@@ -858,6 +891,100 @@ module tb_kdb_cf_ingest;
     send(stream);
     wait_done();
     end_case("hold-off of zero", longest_stall == 0 && m_events[EV_LOST] == 1, "");
+
+    // Line faults inside a lost ensemble are counted, nothing is written
+    begin_case();
+    fresh(2, 1, 2, 8);
+    settings.hold = 16'd0;
+    reader_enable = 0;
+    add_clean(0, 4);
+    send(stream);
+    lost_plan.push_back(1);
+    plain_firing();
+    length[0] = 5;
+    marks[1]  = 1;
+    add_firing(0, length, starts, ends, marks);
+    add_clean(0, 1);
+    send(stream);
+    reader_enable = 1;
+    repeat (20) @(negedge clk);
+    add_clean(0, 2);
+    send(stream);
+    wait_done();
+    end_case("faults in a lost ensemble",
+             m_events[EV_LOST] == 1 && m_events[EV_SHORT] == 1 && m_events[EV_MARKED] == 1
+             && stall_cycles == 3, $sformatf(": %0d stall cycles for 3 zero beats", stall_cycles));
+
+    // Lost ensemble counted when the hold-off expires, and not again at a stop
+    begin_case();
+    fresh(2, 1, 1, 8);
+    settings.hold = 16'd10;
+    reader_enable = 0;
+    add_clean(1, 4);
+    send(stream);
+    lost_plan.push_back(1);
+    lost_delay = -1;
+    add_clean(1, 1);
+    send(stream);
+    settle();
+    set_run(0);
+    add_clean(1, 1);
+    send(stream);
+    reader_enable = 1;
+    wait_done();
+    end_case("lost ensemble stopped",
+             m_events[EV_LOST] == 1 && m_events[EV_STOPPED] == 0 && lost_delay == 10 + 2,
+             $sformatf(": lost event %0d cycles after the first beat, expected 12", lost_delay));
+
+    // RUN cleared during a zero fill stops it
+    begin_case();
+    fresh(2, 1, 2, 64);
+    settings.hold = 16'd200;
+    plain_firing();
+    length[1] = 0;
+    add_firing(0, length, starts, ends, marks);
+    stream.push_back(make_beat(0, 1, 0, 0));
+    stream[$].gap = 0;
+    send(stream);
+    repeat (10) @(negedge clk);
+    ok = s_axis_tready == 1'b0;
+    set_run(0);
+    @(negedge clk);
+    ok = ok && s_axis_tready == 1'b1;
+    repeat (4) @(negedge clk);
+    expected.delete();
+    m_events[EV_FILLED]--;
+    m_events[EV_IDLE]++;
+    wait_done();
+    end_case("run cleared during zero fill",
+             ok && m_events[EV_STOPPED] == 1 && m_events[EV_FILLED] == 0 && m_events[EV_IDLE] == 1,
+             ": fill cut, closing beat idle, tready high the cycle after the clear");
+
+    // PAGE_SEL written during a hold-off applies to the waiting ensemble
+    begin_case();
+    fresh(2, 1, 1, 8);
+    settings.hold = 16'd60;
+    settings.ens.page = 1'b0;
+    reader_enable = 0;
+    add_clean(1, 4);
+    send(stream);
+    add_clean(1, 2);
+    fork
+      send(stream);
+      begin
+        while (!status.holding) @(negedge clk);
+        repeat (5) @(negedge clk);
+        settings.ens.page = 1'b1;
+        m_settings.page   = 1'b1;
+        repeat (5) @(negedge clk);
+        reader_enable = 1;
+      end
+    join
+    wait_done();
+    end_case("page selected during a hold-off",
+             m_events[EV_LOST] == 0 && m_claims == 3 && longest_stall >= 10, $sformatf(
+             ": tready low %0d cycles", longest_stall));
+    settings.ens.page = 1'b0;
     settings.hold = 16'd200;
 
     // RUN cleared mid-ensemble, idle beats, then armed again
