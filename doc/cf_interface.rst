@@ -482,11 +482,11 @@ When the reader is idle as an ensemble completes, the latency from the
 cycle in which its last beat is accepted to the cycle in which its first
 output beat is offered on ``m_axis_tvalid`` is
 
-  T = N·(1 + ⌈(W − 1)/2⌉) + M + 51
+  T = N·(1 + ⌈(W − 1)/2⌉) + M + 52
 
 cycles. The first N·(1 + ⌈(W − 1)/2⌉) cycles read the gates that the
 window of gate 0 needs, the M cycles move the filter outputs of a gate on
-one per cycle, and 51 cycles are the fixed depth of the input register,
+one per cycle, and 52 cycles are the fixed depth of the input register,
 the handover, the memory, the autocorrelation, the estimator and the output FIFO. An
 ensemble that completes while the reader is still reading the one before
 waits for it, so its latency is longer. ``make test-cf-smoke`` measures T
@@ -495,8 +495,8 @@ and checks it against this formula.
 The reader starts a gate only with a credit. It holds one credit for each
 of the 64 FIFO entries, spends one at the start of each gate, and gets it
 back when the gate's beat leaves the output. At N = 2, with the output
-ready, at most 30 gates hold a credit (W = 8, M = 2, measured by
-``make test-cf-smoke`` as 34 credits left at the least), so the credits
+ready, at most 31 gates hold a credit (W = 8, M = 2, measured by
+``make test-cf-smoke`` as 33 credits left at the least), so the credits
 never hold back the reader while the output is ready.
 
 Hold-off at a handover

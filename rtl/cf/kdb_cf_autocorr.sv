@@ -20,6 +20,14 @@ module kdb_cf_autocorr
   localparam int TERM_W = PRODUCT_W + 1;
   localparam int LOW_W = 32;
   localparam int HIGH_W = PRODUCT_W - LOW_W;
+  localparam int ACC_HALF_W = R_W / 2;
+  localparam int PARTS = 3;
+  localparam int PART_R0 = 0;
+  localparam int PART_RE = 1;
+  localparam int PART_IM = 2;
+
+  typedef logic signed [R_W-1:0] sum_t;
+  typedef logic [ACC_HALF_W-1:0] acc_half_t;
 
   typedef struct packed {
     logic        first;
@@ -223,35 +231,75 @@ module kdb_cf_autocorr
     end
   end
 
-  // Sum the rows of a gate
-  logic signed [R_W-1:0] acc_r0_q;
-  logic signed [R_W-1:0] acc_re_q;
-  logic signed [R_W-1:0] acc_im_q;
-  logic signed [R_W-1:0] next_r0;
-  logic signed [R_W-1:0] next_re;
-  logic signed [R_W-1:0] next_im;
-  logic                  gate_valid_q;
-  kdb_cf_tag_t           gate_tag_q;
+  // Sum the rows of a gate, the low half first
+  // A 64-bit accumulate in one stage missed the clock, so the low half and
+  // its carry are summed in one stage and the high half a stage later. The
+  // low half of a gate's sum is held beside the high half, because the next
+  // gate's first row can overwrite the running low half in that stage.
+  logic                  high_valid_q;
+  row_ctl_t              high_ctl_q;
+  sum_t      [PARTS-1:0] term_wide;
+  acc_half_t [PARTS-1:0] acc_low_q;
+  acc_half_t [PARTS-1:0] acc_low_base;
+  logic      [PARTS-1:0] acc_carry_q;
+  acc_half_t [PARTS-1:0] term_high_q;
 
-  assign next_r0 = (term_ctl_q.first ? '0 : acc_r0_q) + R_W'(term_r0_q);
-  assign next_re = (term_ctl_q.first ? '0 : acc_re_q) + R_W'(term_re_q);
-  assign next_im = (term_ctl_q.first ? '0 : acc_im_q) + R_W'(term_im_q);
+  assign term_wide = {R_W'(term_im_q), R_W'(term_re_q), R_W'(term_r0_q)};
+
+  // Start each gate from zero
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      acc_low_base[part] = term_ctl_q.first ? '0 : acc_low_q[part];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gate_valid_q <= 1'b0;
+      high_valid_q <= 1'b0;
     end else begin
-      gate_valid_q <= term_valid_q && term_ctl_q.last;
+      high_valid_q <= term_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (term_valid_q) begin
-      acc_r0_q   <= next_r0;
-      acc_re_q   <= next_re;
-      acc_im_q   <= next_im;
-      gate_tag_q <= term_ctl_q.tag;
+      high_ctl_q <= term_ctl_q;
+      for (int part = 0; part < PARTS; part++) begin
+        {acc_carry_q[part], acc_low_q[part]} <= {1'b0, acc_low_base[part]}
+            + {1'b0, term_wide[part][ACC_HALF_W-1:0]};
+        term_high_q[part] <= term_wide[part][R_W-1:ACC_HALF_W];
+      end
     end
+  end
+
+  // Add the high halves with the low carry
+  logic                    gate_valid_q;
+  kdb_cf_tag_t             gate_tag_q;
+  acc_half_t   [PARTS-1:0] acc_high_q;
+  acc_half_t   [PARTS-1:0] gate_low_q;
+  sum_t        [PARTS-1:0] gate_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_valid_q <= 1'b0;
+    end else begin
+      gate_valid_q <= high_valid_q && high_ctl_q.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (high_valid_q) begin
+      gate_tag_q <= high_ctl_q.tag;
+      for (int part = 0; part < PARTS; part++) begin
+        acc_high_q[part] <= (high_ctl_q.first ? acc_half_t'(0) : acc_high_q[part])
+            + term_high_q[part] + ACC_HALF_W'(acc_carry_q[part]);
+        gate_low_q[part] <= acc_low_q[part];
+      end
+    end
+  end
+
+  for (genvar part = 0; part < PARTS; part++) begin : g_gate_sum
+    assign gate_sum[part] = {acc_high_q[part], gate_low_q[part]};
   end
 
   // Sum over the axial window
@@ -264,15 +312,16 @@ module kdb_cf_autocorr
       .clk         (clk),
       .rst_n       (rst_n),
       .gate_valid_i(gate_valid_q),
-      .gate_r0_i   (acc_r0_q),
-      .gate_re_i   (acc_re_q),
-      .gate_im_i   (acc_im_q),
+      .gate_r0_i   (gate_sum[PART_R0]),
+      .gate_re_i   (gate_sum[PART_RE]),
+      .gate_im_i   (gate_sum[PART_IM]),
       .gate_tag_i  (gate_tag_q),
       .corr_o      (corr_o),
       .busy_o      (window_busy)
   );
 
-  assign busy_o = row_valid_q != '0 || part_valid_q || term_valid_q || gate_valid_q || window_busy;
+  assign busy_o = row_valid_q != '0 || part_valid_q || term_valid_q || high_valid_q
+      || gate_valid_q || window_busy;
 
   // Track the rows of the gate in flight
   logic [N_W-1:0] rows_seen_q;

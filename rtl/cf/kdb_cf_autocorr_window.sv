@@ -29,8 +29,24 @@ module kdb_cf_autocorr_window
   localparam int PART_RE = 1;
   localparam int PART_IM = 2;
 
+  localparam int QUARTER_W = HALF_W / 2;
+
   typedef logic signed [R_W-1:0] sum_t;
   typedef logic [HALF_W-1:0] half_t;
+
+  // Add two halves with a carry-select upper quarter, returning the carry out
+  // Built as ripple chains behind the wide zero selects, these adds missed
+  // the clock in some runs.
+  function automatic logic [HALF_W:0] carry_select(half_t a, half_t b, logic carry_in);
+    logic [QUARTER_W:0] low;
+    logic [QUARTER_W:0] high_no_carry;
+    logic [QUARTER_W:0] high_carry;
+    low = {1'b0, a[QUARTER_W-1:0]} + {1'b0, b[QUARTER_W-1:0]} + (QUARTER_W + 1)'(carry_in);
+    high_no_carry = {1'b0, a[HALF_W-1:QUARTER_W]} + {1'b0, b[HALF_W-1:QUARTER_W]};
+    high_carry = {1'b0, a[HALF_W-1:QUARTER_W]} + {1'b0, b[HALF_W-1:QUARTER_W]}
+        + (QUARTER_W + 1)'(1);
+    return {low[QUARTER_W] ? high_carry : high_no_carry, low[QUARTER_W-1:0]};
+  endfunction
 
   // Window of the line, taken from its first gate
   logic [W_W-1:0] window_q;
@@ -196,8 +212,9 @@ module kdb_cf_autocorr_window
       out_count_q <= count;
       out_tag_q   <= tail == '0 ? gate_tag_i : tag_q[tag_index];
       for (int part = 0; part < PARTS; part++) begin
-        {diff_carry_q[part], diff_low_q[part]} <= {1'b0, new_value[part][HALF_W-1:0]}
-            + {1'b0, ~old_value[part][HALF_W-1:0]} + (HALF_W + 1)'(1);
+        {diff_carry_q[part], diff_low_q[part]} <= carry_select(
+            new_value[part][HALF_W-1:0], ~old_value[part][HALF_W-1:0], 1'b1
+        );
         new_high_q[part] <= new_value[part][R_W-1:HALF_W];
         old_high_q[part] <= old_value[part][R_W-1:HALF_W];
       end
@@ -230,9 +247,12 @@ module kdb_cf_autocorr_window
       high_count_q <= out_count_q;
       high_tag_q   <= out_tag_q;
       for (int part = 0; part < PARTS; part++) begin
-        diff_high_q[part] <= new_high_q[part] + ~old_high_q[part] + HALF_W'(diff_carry_q[part]);
-        {sum_carry_q[part], sum_low_q[part]} <= {1'b0, start_q ? half_t'(0) : sum_low_q[part]}
-            + {1'b0, diff_low_q[part]};
+        diff_high_q[part] <= HALF_W'(carry_select(
+            new_high_q[part], ~old_high_q[part], diff_carry_q[part]
+        ));
+        {sum_carry_q[part], sum_low_q[part]} <= carry_select(
+            start_q ? half_t'(0) : sum_low_q[part], diff_low_q[part], 1'b0
+        );
       end
     end
   end
@@ -259,8 +279,8 @@ module kdb_cf_autocorr_window
       sum_count_q <= high_count_q;
       sum_tag_q   <= high_tag_q;
       for (int part = 0; part < PARTS; part++) begin
-        sum_high_q[part] <= (start_high_q ? '0 : sum_high_q[part]) + diff_high_q[part]
-            + HALF_W'(sum_carry_q[part]);
+        sum_high_q[part] <= HALF_W'(carry_select(start_high_q ? half_t'(0) : sum_high_q[part],
+                                                 diff_high_q[part], sum_carry_q[part]));
       end
     end
   end

@@ -7,7 +7,7 @@ module tb_kdb_cf_autocorr;
   parameter int RANDOM_LINES = 60;
 
   localparam kdb_cf_cfg_t CFG = KDB_CF_CFG;
-  localparam int LATENCY = 11;
+  localparam int LATENCY = 12;
   localparam int TAIL_SPACING = 2;
   localparam int Y_MAX = 2 ** (Y_W - 1) - 1;
   localparam int Y_MIN = -(2 ** (Y_W - 1));
