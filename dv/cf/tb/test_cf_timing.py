@@ -12,7 +12,7 @@ from kdb_cf_env import CfEnv, out_count
 
 PHASES = (0.01, 0.3, 1.0, 2.0, 3.1)
 VELOCITY_BOUND = 16
-FIXED_DEPTH = 51
+FIXED_DEPTH = 52
 
 
 @cocotb.test(timeout_time=60, timeout_unit="sec")
