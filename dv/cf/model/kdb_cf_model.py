@@ -119,6 +119,9 @@ class Ensemble:
     beats_seen: int = 0
     stopped_cycle: int = None
     detail: dict = None
+    decision_cycle: int = None
+    held: bool = False
+    hold_writes: list = field(default_factory=list)
 
     def new_firing(self):
         beams = self.settings.beams
@@ -133,6 +136,32 @@ class Ensemble:
     @property
     def line(self):
         return self.firing % self.settings.lines
+
+
+@dataclass
+class Fill:
+    """A zero fill in progress: its lines, the beats that wait for it and what follows it."""
+    ens: Ensemble
+    start: int
+    lengths: list
+    counted: bool
+    after: object
+    waiting: list = field(default_factory=list)
+
+    @property
+    def end(self):
+        return self.start + sum(self.lengths)
+
+    def lines_done(self, cycle, shortest_first):
+        """Lines whose fill has ended by cycle, in one of the two extreme orders."""
+        done = 0
+        elapsed = 0
+        for length in sorted(self.lengths, reverse=not shortest_first):
+            elapsed += length
+            if self.start + elapsed > cycle:
+                break
+            done += 1
+        return done
 
 
 class Timeline:
@@ -194,6 +223,7 @@ class CfModel:
         self.last_take = None
         self.last_event = self.now
         self.holds = []
+        self.fill = None
 
     # Events
     def _stamp(self, cycle):
@@ -206,10 +236,13 @@ class CfModel:
         return cycle
 
     def _advance(self, cycle):
-        due = [item for item in self.actions if item[0] <= cycle]
-        self.actions = [item for item in self.actions if item[0] > cycle]
-        for when, action in sorted(due, key=lambda item: item[0]):
-            action(when)
+        while True:
+            due = [item for item in self.actions if item[0] <= cycle]
+            if not due:
+                return
+            self.actions = [item for item in self.actions if item[0] > cycle]
+            for when, action in sorted(due, key=lambda item: item[0]):
+                action(when)
 
     def _activity(self, cycle):
         self.last_event = max(self.last_event, cycle)
@@ -430,7 +463,33 @@ class CfModel:
             self.regs["FLAGS"] &= ~data & field_mask("FLAGS")
             return Access(False)
         self.regs[name] = data & field_mask(name)
+        ens = self.current
+        hold_end = None if ens is None else ens.start_cycle + (self.regs["HOLD"] & 0xFFFF) + 2
+        if (name in ("PAGE_SEL", "THRESHOLD") and ens is not None and ens.held and ens.kept
+                and ens.start_cycle < cycle + 1 <= hold_end):
+            ens.hold_writes.append((cycle, name, self.regs[name]))
         return Access(False)
+
+    def _resolve_hold_writes(self, ens):
+        """Apply the PAGE_SEL and THRESHOLD writes that reached a held ensemble before the
+        hold-off ended, which the stall of its first held beat shows."""
+        waited = self.holds[-1]["waited"] if self.holds else None
+        writes, ens.hold_writes = ens.hold_writes, []
+        for cycle, name, value in writes:
+            if not waited:
+                raise Ambiguous(f"{name} written in cycle {cycle} during a hold-off whose end "
+                                f"is not seen")
+            end = ens.start_cycle + waited
+            if cycle + 1 >= end + 2:
+                continue
+            if cycle + 1 > end - 2:
+                raise Ambiguous(f"{name} written in cycle {cycle}, at the end of the hold-off in "
+                                f"cycle {end}")
+            if name == "PAGE_SEL":
+                ens.settings.page = value & 1
+                ens.coef = self.coef[ens.settings.page].copy()
+            else:
+                ens.settings.threshold = value & 0xFFFF
 
     # Run control
     def _arm(self, cycle):
@@ -441,6 +500,25 @@ class CfModel:
         if self.run:
             return
         ens = self.current
+        if self.fill is not None:
+            self._stop_fill(cycle)
+        if ens is not None and ens.held and ens.kept:
+            waited = self.holds[-1]["waited"]
+            if waited is None or cycle <= ens.start_cycle + waited + 2:
+                raise Ambiguous(f"RUN cleared in cycle {cycle} while ensemble {ens.number} may "
+                                f"still wait in the hold-off")
+        if ens is not None and not ens.kept and self.timed:
+            if abs(cycle - ens.decision_cycle) <= 1:
+                raise Ambiguous(f"RUN cleared in cycle {cycle}, at the end of the hold-off of "
+                                f"ensemble {ens.number}")
+            if cycle < ens.decision_cycle:
+                # Not started: its first beat is an idle beat and it is never counted as lost
+                if ens.beats_seen != 1:
+                    raise Ambiguous(f"RUN cleared in the hold-off of ensemble {ens.number} "
+                                    f"with {ens.beats_seen} beats kept")
+                ens.stopped_cycle = cycle
+                self._count("BEATS_IDLE")
+                self._flag("idle_beat")
         if ens is not None:
             if ens.kept:
                 self._count("ENS_STOPPED")
@@ -450,6 +528,50 @@ class CfModel:
             self.current = None
         self.mode = IDLE
         self._activity(cycle)
+
+    def _stop_fill(self, cycle):
+        """RUN cleared during a zero fill: unfilled lines are not counted and waiting beats
+        are idle beats."""
+        fill = self.fill
+        self.fill = None
+        if abs(cycle - fill.end) <= 2:
+            raise Ambiguous(f"RUN cleared in cycle {cycle}, at the end of a zero fill ending in "
+                            f"cycle {fill.end}")
+        if fill.counted:
+            least = fill.lines_done(cycle - 2, shortest_first=False)
+            most = fill.lines_done(cycle + 2, shortest_first=True)
+            if least != most:
+                raise Ambiguous(f"RUN cleared in cycle {cycle} near the end of one line's zero "
+                                f"fill, {least} to {most} lines filled")
+            self._count("LINES_FILLED", least)
+        for _ in fill.waiting:
+            self._count("BEATS_IDLE")
+            self._flag("idle_beat")
+
+    def _start_fill(self, cycle, lengths, counted, after, waiting=()):
+        """Zero fill of lines of the given lengths in cycles, one gate a cycle, then after."""
+        fill = Fill(self.current, cycle, list(lengths), counted, after, list(waiting))
+        self._activity(fill.end)
+        if not self.timed:
+            self._end_fill(fill, fill.end)
+            return
+        self.fill = fill
+        self.actions.append((fill.end, lambda when: self._end_fill(fill, when)))
+
+    def _end_fill(self, fill, cycle):
+        if self.timed and self.fill is not fill:
+            return
+        self.fill = None
+        if fill.counted:
+            self._count("LINES_FILLED", len(fill.lengths))
+        fill.after(cycle)
+        waiting = fill.waiting
+        while waiting:
+            if self.fill is not None:
+                self.fill.waiting.extend(waiting)
+                return
+            data, tid, tuser, tlast, own = waiting.pop(0)
+            self._input(data, tid, tuser, tlast, max(cycle, own))
 
     # Input stream
     def beat(self, data, tid, tuser, tlast, cycle=None, stall=0):
@@ -463,6 +585,14 @@ class CfModel:
             record["stalls"].append(stall)
             if ens.beats_seen <= 2 and not record["waited"]:
                 record["waited"] = stall
+        if ens is not None and ens.hold_writes and ens.beats_seen >= 2:
+            self._resolve_hold_writes(ens)
+        if self.fill is not None:
+            self.fill.waiting.append((data, tid, tuser, tlast, cycle))
+            return
+        self._input(data, tid, tuser, tlast, cycle)
+
+    def _input(self, data, tid, tuser, tlast, cycle):
         first = tuser & 1
         if self.mode == IDLE or (self.mode == ARMED and not (first and tid == 0)):
             self._count("BEATS_IDLE")
@@ -502,10 +632,24 @@ class CfModel:
                 if not released:
                     busy.add(item.buffer)
             ens.buffer = 0 if 0 not in busy else 1
+        ens.held = self.holds[-1]["busy"] >= 2 and self.timed
         ens.new_firing()
         self.ensembles.append(ens)
         self.current = ens
         self.mode = FILLING if kept else DISCARDING
+        if not kept:
+            # The discard is decided, and counted, in the last cycle of the hold-off
+            ens.decision_cycle = cycle + (self.regs["HOLD"] & 0xFFFF if self.timed else 0)
+            if ens.decision_cycle <= cycle:
+                self._count_lost(ens, cycle)
+            else:
+                self.actions.append((ens.decision_cycle,
+                                     lambda when: self._count_lost(ens, when)))
+
+    def _count_lost(self, ens, cycle):
+        if ens.stopped_cycle is None:
+            self._count("ENS_LOST")
+            self._flag("lost")
 
     def _decide(self, cycle, settings):
         """Whether an ensemble whose first beat is taken in cycle finds a buffer.
@@ -541,10 +685,10 @@ class CfModel:
             return
         if tuser & 1:
             if ens.state[tid] != LINE_NONE:
-                self._close_firing(cycle, closer=tid)
-                if self.current is not ens:
-                    self.beat_after_close(data, tid, tuser, tlast, cycle)
-                    return
+                # The closing beat waits for the zero fill and then starts the next firing
+                ens.beats_seen -= 1
+                self._close_firing(cycle, closer=tid, beat=(data, tid, tuser, tlast, cycle))
+                return
             ens.state[tid] = LINE_OPEN
             ens.count[tid] = 0
             ens.long_seen[tid] = False
@@ -573,27 +717,27 @@ class CfModel:
                 self._fault(ens, slot)
                 self._count("LINES_SHORT")
                 self._flag("short_line")
-                self._activity(cycle + gates - ens.count[tid])
-            ens.state[tid] = LINE_ENDED
-            if all(state == LINE_ENDED for state in ens.state):
-                self._next_firing(cycle)
+                self._start_fill(cycle, [gates - ens.count[tid]], False,
+                                 lambda when: self._line_ended(ens, tid, when))
+                return
+            self._line_ended(ens, tid, cycle)
 
-    def beat_after_close(self, data, tid, tuser, tlast, cycle):
-        """The closing beat starts the first firing of the next ensemble."""
-        if self.mode == BETWEEN:
-            self._start(cycle)
-            self.current.beats_seen += 1
-            self._ensemble_beat(data, tid, tuser, tlast, cycle)
+    def _line_ended(self, ens, tid, cycle):
+        if self.current is not ens:
+            return
+        ens.state[tid] = LINE_ENDED
+        if all(state == LINE_ENDED for state in ens.state):
+            self._next_firing(cycle)
 
     def _fault(self, ens, slot):
         if ens.kept:
             ens.fault[slot] = 1
 
-    def _close_firing(self, cycle, closer):
+    def _close_firing(self, cycle, closer, beat):
         ens = self.current
         beams, gates = ens.settings.beams, ens.settings.gates
         self._flag("closed")
-        fill = 0
+        lengths = []
         for beam in range(beams):
             slot = ens.line * beams + beam
             if ens.state[beam] == LINE_ENDED:
@@ -601,11 +745,13 @@ class CfModel:
             if ens.state[beam] == LINE_OPEN and beam == closer and ens.count[beam] < gates:
                 self._count("LINES_SHORT")
                 self._flag("short_line")
-            fill += max(0, gates - ens.count[beam]) if ens.state[beam] == LINE_OPEN else gates
+            # A line that already has D beats still takes one cycle of fill
+            if ens.state[beam] == LINE_OPEN:
+                lengths.append(max(1, gates - ens.count[beam]))
+            else:
+                lengths.append(gates)
             self._fault(ens, slot)
-            self._count("LINES_FILLED")
-        self._activity(cycle + fill)
-        self._next_firing(cycle + fill)
+        self._start_fill(cycle, lengths, True, lambda when: self._next_firing(when), [beat])
 
     def _next_firing(self, cycle):
         ens = self.current
@@ -617,13 +763,13 @@ class CfModel:
         self.current = None
         self.mode = BETWEEN
         if not ens.kept:
-            self._count("ENS_LOST")
-            self._flag("lost")
             return
         self._complete(ens)
 
     # Reader and datapath
     def _complete(self, ens):
+        if ens.hold_writes:
+            self._resolve_hold_writes(ens)
         s = ens.settings
         words, ens.detail = ka.ensemble_words(ens.x_i, ens.x_q, ens.coef, s.rows, s.window,
                                               s.threshold, ens.fault)

@@ -362,3 +362,164 @@ async def armed_quiet_and_live(dut):
     model = env.check()
     dut._log.info("cf: idle beats %d while the live stream was discarded", model.regs["BEATS_IDLE"])
     assert model.regs["ENS_DELIVERED"] == 2 and model.regs["BEATS_IDLE"] >= 1
+
+
+async def wait_inputs(env, count, limit=100_000):
+    """Wait until count input beats in total have been taken."""
+    start = env.cycle
+    while len(env.ins) < count:
+        await env.cycles(1)
+        if env.cycle - start > limit:
+            raise AssertionError(f"{len(env.ins)} of {count} input beats after {limit} cycles")
+
+
+@cocotb.test(timeout_time=60, timeout_unit="sec")
+async def closure_of_full_and_short_lines(dut):
+    """A closure ends a line that has D beats and no tlast, and another beam's short line:
+    both count in LINES_FILLED only, both slots are faulty, the full line keeps its beats."""
+    env = CfEnv(dut, "closure_of_full_and_short_lines")
+    await env.start()
+    n, beams, gates = 2, 2, 16
+    options = dict(n=n, m=2, beams=beams, lines=1, gates=gates, window=3, filter=("fir", [1.0]))
+    setup = await env.setup(**options)
+    x_i, x_q = random_arrays(env, n, 1, beams, gates)
+    full = line_beats(x_i, x_q, 0, 0, 0, gates)
+    full[-1] = full[-1][:3] + (0,)
+    short = line_beats(x_i, x_q, 0, 0, 1, gates)[:5]
+    later = line_beats(x_i, x_q, 1, 0, 0, gates) + line_beats(x_i, x_q, 1, 0, 1, gates)
+    following, _, _ = ensemble_beats(env.rng, setup)
+    env.send(full + short + later + following)
+    await env.input_done()
+    await env.outputs(2 * out_count(setup))
+    await env.cycles(20)
+    await read_counters(env)
+    model = env.check()
+    counts = {name: model.regs[name] for name in km.COUNTERS if model.regs[name]}
+    faults = [ka.unpack_out(beat.data)["fault"] for beat in env.outs[::gates]]
+    dut._log.info("cf: counters %s, slot fault flags %s", counts, faults)
+    assert counts == {"ENS_DELIVERED": 2, "LINES_FILLED": 2}, counts
+    assert faults == [1, 1, 0, 0]
+
+
+@cocotb.test(timeout_time=120, timeout_unit="sec")
+async def lost_ensemble_faults_and_stop(dut):
+    """With the output held, ensemble 2 is lost with a marked line, a short line and a dropped
+    beat, all counted, and PAGE_SEL written in its hold-off claims no page. Ensemble 3 is lost
+    and RUN is cleared while it is discarded: it stays counted as lost, not stopped."""
+    env = CfEnv(dut, "lost_ensemble_faults_and_stop")
+    await env.start()
+    n, beams, gates = 2, 2, 64
+    options = dict(n=n, m=2, beams=beams, lines=1, gates=gates, window=1, filter=("fir", [1.0]),
+                   hold=20)
+    setup = await env.setup(**options)
+    env.set_ready("low")
+    ensembles = []
+    for _ in range(4):
+        x_i, x_q = random_arrays(env, n, 1, beams, gates)
+        ensembles.append(fs.beats(x_i, x_q, interleave=False))
+    base = len(env.ins)
+    env.send(ensembles[0] + ensembles[1])
+    await env.input_done()
+
+    # Put the line faults into ensemble 2 and select the other page in its hold-off
+    lost = list(ensembles[2])
+    lost[gates - 1] = lost[gates - 1][:2] + (2, 1)
+    lost = lost[:gates + 9] + [lost[2 * gates - 1]] + [(5, 3, 1, 0)] + lost[2 * gates:]
+    env.send(lost[:100])
+    await wait_inputs(env, base + 2 * len(ensembles[0]) + 1)
+    await env.write_reg("PAGE_SEL", 1)
+    await env.input_done()
+    await env.cycles(20)
+    status = await env.read_reg("STATUS")
+    env.send(lost[100:])
+    await env.input_done()
+
+    # Clear RUN while ensemble 3 is discarded after its hold-off
+    env.send(ensembles[3][:40])
+    await env.input_done()
+    await env.cycles(30)
+    await env.stop()
+    await env.cycles(4)
+    env.send(ensembles[3][40:])
+    await env.input_done()
+    env.set_ready("high")
+    await env.outputs(2 * out_count(setup))
+    await env.wait_idle()
+    await read_counters(env)
+    model = env.check()
+    fields = rm.unpack("STATUS", status)
+    counts = {name: model.regs[name] for name in km.COUNTERS if model.regs[name]}
+    dut._log.info("cf: STATUS in the discard %s, counters %s",
+                  {key: value for key, value in fields.items() if value}, counts)
+    assert fields["discarding"] == 1 and fields["page_busy"] == 1
+    assert counts["ENS_LOST"] == 2 and "ENS_STOPPED" not in counts
+    assert counts["LINES_MARKED"] == 1 and counts["LINES_SHORT"] == 1
+    assert counts["BEATS_DROPPED"] == 1 and counts["BEATS_IDLE"] == len(ensembles[3]) - 40
+
+
+@cocotb.test(timeout_time=60, timeout_unit="sec")
+async def run_clear_in_zero_fill(dut):
+    """RUN cleared in the zero fill of the second of two missing lines: one line counts in
+    LINES_FILLED, the closing beat is an idle beat, the ensemble is stopped, the next run
+    is bit-exact."""
+    env = CfEnv(dut, "run_clear_in_zero_fill")
+    await env.start()
+    n, beams, gates = 2, 3, 256
+    options = dict(n=n, m=2, beams=beams, lines=1, gates=gates, window=2, filter=("fir", [1.0]))
+    await env.setup(**options)
+    x_i, x_q = random_arrays(env, n, 1, beams, gates)
+    env.send(line_beats(x_i, x_q, 0, 0, 0, gates))
+    await env.input_done()
+    await env.cycles(4)
+    later = line_beats(x_i, x_q, 1, 0, 0, gates)
+    env.send(later[:1])
+    await env.input_done()
+    closing = env.ins[-1].cycle
+    await env.cycles(gates + gates // 2)
+    await env.stop()
+    stopped = env.accesses[-1].cycle
+    env.send(later[1:])
+    await env.input_done()
+    await env.wait_idle()
+    await read_counters(env)
+    await run_ensembles(env, options, count=1)
+    model = env.check()
+    dut._log.info("cf: closing beat taken in cycle %d, RUN cleared in cycle %d, stopped %d, "
+                  "lines filled %d, idle beats %d", closing, stopped,
+                  model.regs["ENS_STOPPED"], model.regs["LINES_FILLED"], model.regs["BEATS_IDLE"])
+    assert model.regs["ENS_STOPPED"] == 1 and model.regs["LINES_FILLED"] == 1
+    assert model.regs["BEATS_IDLE"] == len(later) and model.regs["ENS_DELIVERED"] == 1
+
+
+@cocotb.test(timeout_time=120, timeout_unit="sec")
+async def page_select_in_hold_off(dut):
+    """At one beat a cycle, PAGE_SEL written early in the hold-off of ensemble 3 applies to
+    it, because its start cycle is the end of the hold-off."""
+    env = CfEnv(dut, "page_select_in_hold_off")
+    await env.start()
+    options = dict(n=8, m=4, beams=2, lines=1, gates=32, window=8, filter=("regression", 1),
+                   hold=1024)
+    setup = await env.setup(page=0, **options)
+    other = env.host.ensemble(**dict(options, filter=("fir", [1.0, -1.0, 0.5])), page=1)
+    await env.apply(other.writes[:-2])
+    await env.write_reg("PAGE_SEL", 0)
+    env.set_ready("high")
+    env.set_gaps("full")
+    base = len(env.ins)
+    per = setup.settings.beats
+    for _ in range(4):
+        beats, _, _ = ensemble_beats(env.rng, setup)
+        env.send(beats)
+    await wait_inputs(env, base + 3 * per + 2)
+    await env.cycles(3)
+    write = await env.write_reg("PAGE_SEL", 1)
+    await env.input_done()
+    await env.outputs(4 * out_count(setup))
+    model = env.check()
+    held = model.holds[-1]
+    pages = [ens.settings.page for ens in model.ensembles[-4:]]
+    dut._log.info("cf: ensemble 3 first beat effective in cycle %d, held %s cycles, PAGE_SEL "
+                  "written in cycle %d, pages of ensembles 0 to 3 %s", held["cycle"],
+                  held["waited"], write.cycle, pages)
+    assert held["waited"] and write.cycle + 1 < held["cycle"] + held["waited"]
+    assert pages == [0, 0, 0, 1]

@@ -47,8 +47,9 @@ async def half_rate_with_backpressure(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="sec")
 async def full_rate_hold_off(dut):
-    """One beat a cycle: the hold-off at each handover against N(S - 1)ceil((W - 1)/2) + 2.
-    A fifth ensemble shows whether the hold-off grows after the fourth."""
+    """One beat a cycle: no hold-off for ensembles 0 and 1, N(S - 1)ceil((W - 1)/2) + 2 cycles
+    for ensemble 2 and the steady H = N(S - 1)ceil((W - 1)/2) + max(N ceil((W - 1)/2), M) + 2
+    for ensembles 3 and 4, so that a growth after the fourth shows."""
     env = CfEnv(dut, "full_rate_hold_off")
     await env.start()
     env.set_ready("high")
@@ -61,11 +62,13 @@ async def full_rate_hold_off(dut):
                   "length) %s, ensemble starts %s", env.tready_low_with_valid, stalls[:8],
                   [(item["cycle"], item["busy"]) for item in model.holds[-4:]])
     s = setup.settings
-    stated = s.rounds * (s.slots - 1) * ceil((s.window - 1) / 2) + 2
+    tail = ceil((s.window - 1) / 2)
+    first = s.rounds * (s.slots - 1) * tail + 2
+    steady = s.rounds * (s.slots - 1) * tail + max(s.rounds * tail, s.rows) + 2
+    stated = [0, 0, first, steady, steady]
     holds = [item["waited"] for item in model.holds[-5:]]
     later = [item["stalls"][:3] for item in model.holds[-5:]]
     dut._log.info("cf: s_axis_tready low after the first two beats of ensembles 0 to 4: %s cycles, "
-                  "stated 0, 0, %d, %d, %d; stalls of the second to fourth beats %s", holds,
-                  stated, stated, stated, later)
+                  "stated %s; stalls of the second to fourth beats %s", holds, stated, later)
     assert [item["kept"] for item in model.holds[-5:]] == [True] * 5
-    assert holds == [0, 0] + [stated] * 3, f"hold-offs {holds}, stated {stated} from ensemble 2"
+    assert holds == stated, f"hold-offs {holds}, stated {stated}"

@@ -283,3 +283,94 @@ def test_host_rejects_shape_change_while_running():
     model, host, setup = running(n=4, gates=8)
     with pytest.raises(kh.HostError):
         host.ensemble(n=5, gates=8)
+
+
+def test_counter_stops_at_its_top_and_the_flag_still_sets():
+    model, host, setup = running(n=2, beams=1, gates=8)
+    model.write("CTRL", 0)
+    model.regs["BEATS_IDLE"] = km.COUNT_MAX - 1
+    model.push([(1, 0, 0, 0)] * 2)
+    model.write("FLAGS", 1 << km.FLAG["idle_beat"])
+    model.push([(1, 0, 0, 0)])
+    assert model.regs["BEATS_IDLE"] == km.COUNT_MAX
+    assert "idle_beat" in flags(model)
+
+
+def test_closure_of_a_line_with_d_beats_and_of_another_beam_short_line():
+    rng = np.random.default_rng(21)
+    model, host, setup = running(n=2, beams=2, gates=8)
+    x_i, x_q = noise_ensemble(rng, setup)
+    first = make_lines(x_i, x_q, 0, 0, 2, 8)
+    second = make_lines(x_i, x_q, 1, 0, 2, 8)
+    # beam 0 has all D beats but no tlast, beam 1 three beats, then beam 0 starts round 1
+    first[0][-1] = first[0][-1][:3] + (0,)
+    model.push(first[0] + first[1][:3] + second[0] + second[1])
+    x_i2, x_q2 = x_i.copy(), x_q.copy()
+    x_i2[0, 0, 1, 3:] = 0
+    x_q2[0, 0, 1, 3:] = 0
+    assert out_words(model) == list(expected_words(setup, x_i2, x_q2, fault=[1, 1]).ravel())
+    assert counters(model) == {"ENS_DELIVERED": 1, "LINES_FILLED": 2}
+
+
+def timed_beats(model, beats, cycle, stall_at=None, stall=0):
+    for index, beat in enumerate(beats):
+        extra = stall if index == stall_at else 0
+        cycle += 1 + extra
+        model.beat(*beat, cycle=cycle, stall=extra)
+    return cycle
+
+
+def test_line_faults_in_a_lost_ensemble_are_counted():
+    rng = np.random.default_rng(22)
+    model, host, setup = running(timeline=km.Timeline(), n=2, beams=2, gates=64, hold=10)
+    x_i, x_q = noise_ensemble(rng, setup)
+    beats = fs.beats(x_i, x_q, interleave=False)
+    cycle = timed_beats(model, beats + beats, model.now + 10)
+    # the third ensemble: a marked line, a short line and a dropped beat
+    lost = list(beats)
+    lost[63] = lost[63][:2] + (2, 1)
+    lost = lost[:64] + lost[64:73] + [lost[127]] + [(5, 3, 1, 0)] + lost[128:]
+    timed_beats(model, lost, cycle, stall_at=2, stall=10)
+    assert [item["kept"] for item in model.holds] == [True, True, False]
+    assert counters(model) == {"ENS_LOST": 1, "LINES_MARKED": 1, "LINES_SHORT": 1,
+                               "BEATS_DROPPED": 1}
+    assert len(model.expected) == 256
+
+
+def test_lost_ensemble_stopped_after_the_decision_stays_lost():
+    rng = np.random.default_rng(23)
+    model, host, setup = running(timeline=km.Timeline(), n=2, beams=1, gates=128, hold=10)
+    x_i, x_q = noise_ensemble(rng, setup)
+    beats = fs.beats(x_i, x_q)
+    cycle = timed_beats(model, beats + beats, model.now + 10)
+    cycle = timed_beats(model, beats[:40], cycle, stall_at=2, stall=10)
+    model.access(rm.address("CTRL"), True, 0, cycle=cycle + 5)
+    timed_beats(model, beats[40:], cycle + 10)
+    assert counters(model) == {"ENS_LOST": 1, "BEATS_IDLE": 216}
+
+
+def test_lost_ensemble_stopped_in_its_hold_off_is_not_counted():
+    rng = np.random.default_rng(24)
+    model, host, setup = running(timeline=km.Timeline(), n=2, beams=1, gates=128, hold=50)
+    x_i, x_q = noise_ensemble(rng, setup)
+    beats = fs.beats(x_i, x_q)
+    cycle = timed_beats(model, beats + beats, model.now + 10)
+    cycle = timed_beats(model, beats[:1], cycle)
+    model.access(rm.address("CTRL"), True, 0, cycle=cycle + 20)
+    timed_beats(model, beats[1:], cycle + 30)
+    assert counters(model) == {"BEATS_IDLE": 256}
+
+
+def test_run_cleared_during_a_zero_fill():
+    rng = np.random.default_rng(25)
+    model, host, setup = running(timeline=km.Timeline(), n=2, beams=3, gates=128)
+    x_i, x_q = noise_ensemble(rng, setup)
+    first = make_lines(x_i, x_q, 0, 0, 3, 128)
+    second = make_lines(x_i, x_q, 1, 0, 3, 128)
+    # beams 1 and 2 missing: 256 cycles of fill, RUN cleared in the second line's fill
+    cycle = timed_beats(model, first[0], model.now + 10)
+    cycle = timed_beats(model, second[0][:2], cycle)
+    model.access(rm.address("CTRL"), True, 0, cycle=cycle + 190)
+    timed_beats(model, second[0][2:], cycle + 300)
+    assert counters(model) == {"ENS_STOPPED": 1, "LINES_FILLED": 1, "BEATS_IDLE": 128}
+    assert "closed" in flags(model)
