@@ -126,20 +126,22 @@ module kdb_cf_ingest
   );
 
   // Register every port beat before it is classified
-  // The input register and the skid register form a two-beat queue, so the
-  // port reaches only flops and a beat taken while the head waits has a place.
+  // The head and tail registers form a two-beat queue, so the port reaches
+  // only flops and a beat taken while the head waits has a place. The beat
+  // to classify always sits in the head register, because a multiplexer
+  // between two registers in front of the classification missed the clock.
   logic               ready_q;
   logic               port_beat;
-  logic               input_valid_q;
-  logic [ BEAT_W-1:0] input_data_q;
-  logic [  TID_W-1:0] input_tid_q;
-  logic [TUSER_W-1:0] input_tuser_q;
-  logic               input_last_q;
-  logic               skid_valid_q;
-  logic [ BEAT_W-1:0] skid_data_q;
-  logic [  TID_W-1:0] skid_tid_q;
-  logic [TUSER_W-1:0] skid_tuser_q;
-  logic               skid_last_q;
+  logic               head_valid_q;
+  logic [ BEAT_W-1:0] head_data_q;
+  logic [  TID_W-1:0] head_tid_q;
+  logic [TUSER_W-1:0] head_tuser_q;
+  logic               head_last_q;
+  logic               tail_valid_q;
+  logic [ BEAT_W-1:0] tail_data_q;
+  logic [  TID_W-1:0] tail_tid_q;
+  logic [TUSER_W-1:0] tail_tuser_q;
+  logic               tail_last_q;
   logic               head_valid;
   logic [ BEAT_W-1:0] head_data;
   logic [  TID_W-1:0] head_tid;
@@ -149,13 +151,12 @@ module kdb_cf_ingest
 
   assign port_beat  = s_axis_tvalid && ready_q;
 
-  // Take the head from the skid register first, then from the input register
-  assign head_valid = skid_valid_q || input_valid_q;
-  assign head_data  = skid_valid_q ? skid_data_q : input_data_q;
-  assign head_tid   = skid_valid_q ? skid_tid_q : input_tid_q;
-  assign head_first = skid_valid_q ? skid_tuser_q[0] : input_tuser_q[0];
-  assign head_mark  = skid_valid_q ? skid_tuser_q[1] : input_tuser_q[1];
-  assign head_last  = skid_valid_q ? skid_last_q : input_last_q;
+  assign head_valid = head_valid_q;
+  assign head_data  = head_data_q;
+  assign head_tid   = head_tid_q;
+  assign head_first = head_tuser_q[0];
+  assign head_mark  = head_tuser_q[1];
+  assign head_last  = head_last_q;
 
   // Ensemble, firing and line state
   mode_e mode_q, mode_d;
@@ -179,6 +180,11 @@ module kdb_cf_ingest
   logic [BEAMS-1:0][ADDR_W-1:0] base_q, base_d;
 
   // Per-beam views of the registers
+  // A line that has not started writes from the firing's base and counts
+  // from gate 0, so closing a firing leaves the pointers and gate counts
+  // alone. This keeps the late close decision off their 100 flops.
+  logic [BEAMS-1:0][ADDR_W-1:0] line_ptr;
+  logic [BEAMS-1:0][   D_W-1:0] line_gate;
   logic [BEAMS-1:0]             gate_past;
   logic [BEAMS-1:0]             gate_last;
   logic [BEAMS-1:0][ADDR_W-1:0] ptr_step;
@@ -195,9 +201,11 @@ module kdb_cf_ingest
     last_line  = L_W'(line_q) + 1'b1 == lines_q;
     last_round = N_W'(round_next) == rounds_q;
     for (int beam = 0; beam < BEAMS; beam++) begin
-      gate_past[beam]       = gate_q[beam] == gates_q;
-      gate_last[beam]       = gate_q[beam] == gates_last_q;
-      ptr_step[beam]        = ptr_q[beam] + ADDR_W'(rounds_q);
+      line_ptr[beam]        = started_q[beam] ? ptr_q[beam] : base_q[beam];
+      line_gate[beam]       = started_q[beam] ? gate_q[beam] : '0;
+      gate_past[beam]       = line_gate[beam] == gates_q;
+      gate_last[beam]       = line_gate[beam] == gates_last_q;
+      ptr_step[beam]        = line_ptr[beam] + ADDR_W'(rounds_q);
       base_next_line[beam]  = base_q[beam] + line_step;
       base_next_round[beam] = beam_offset[beam] + ADDR_W'(round_next);
     end
@@ -257,7 +265,7 @@ module kdb_cf_ingest
     start_lost     = 1'b0;
     line_beat      = 1'b0;
     write_en       = 1'b0;
-    write_addr     = ptr_q[head_tid];
+    write_addr     = line_ptr[head_tid];
     write_data     = head_data;
     fault_en       = 1'b0;
     fault_beam     = head_tid;
@@ -294,20 +302,20 @@ module kdb_cf_ingest
       end
     end else if (fill_q != '0) begin
       // Write one zero beat of the first beam left to fill
-      fault_en   = 1'b1;
-      fault_beam = fill_beam;
-      write_addr = ptr_q[fill_beam];
-      write_data = '0;
+      fault_en             = 1'b1;
+      fault_beam           = fill_beam;
+      write_addr           = line_ptr[fill_beam];
+      write_data           = '0;
+      started_d[fill_beam] = 1'b1;
       if (!gate_past[fill_beam]) begin
         write_en          = storing_q;
         ptr_d[fill_beam]  = ptr_step[fill_beam];
-        gate_d[fill_beam] = gate_q[fill_beam] + 1'b1;
+        gate_d[fill_beam] = line_gate[fill_beam] + 1'b1;
       end
       if (gate_past[fill_beam] || gate_last[fill_beam]) begin
-        fill_d               = fill_q & ~fill_pick;
-        started_d[fill_beam] = 1'b1;
-        ended_d[fill_beam]   = 1'b1;
-        event_d.filled_line  = fill_closing_q;
+        fill_d              = fill_q & ~fill_pick;
+        ended_d[fill_beam]  = 1'b1;
+        event_d.filled_line = fill_closing_q;
       end
     end else if (holding_q) begin
       // Wait for a free buffer, at most the hold-off bound
@@ -368,7 +376,7 @@ module kdb_cf_ingest
       if (!gate_past[head_tid]) begin
         write_en         = store_now;
         ptr_d[head_tid]  = ptr_step[head_tid];
-        gate_d[head_tid] = gate_q[head_tid] + 1'b1;
+        gate_d[head_tid] = line_gate[head_tid] + 1'b1;
       end else begin
         fault_en          = 1'b1;
         long_d[head_tid]  = 1'b1;
@@ -398,7 +406,6 @@ module kdb_cf_ingest
       ended_d   = '0;
       long_d    = '0;
       marked_d  = '0;
-      gate_d    = '0;
       if (last_line) begin
         line_d      = '0;
         slot_base_d = '0;
@@ -416,7 +423,6 @@ module kdb_cf_ingest
         slot_base_d = slot_base_q + SLOT_W'(beams_q);
         base_d      = base_next_line;
       end
-      ptr_d = base_d;
     end
 
     // Start every firing state afresh while not aligned
@@ -428,33 +434,31 @@ module kdb_cf_ingest
       ended_d     = '0;
       long_d      = '0;
       marked_d    = '0;
-      gate_d      = '0;
       base_d      = beam_offset;
-      ptr_d       = beam_offset;
     end
   end
 
   assign write_buffer = start_store ? buffer_d : buffer_q;
 
   // Advance the input queue
-  // The input register keeps its beat only while the skid register holds
-  // the head. Ready needs one free place for the beat that may arrive next.
-  logic skid_load;
-  logic skid_valid_d;
-  logic input_valid_d;
+  // The head takes the tail's beat, or else the port's, whenever it is
+  // empty or consumed. Ready needs one free place for the next beat.
+  logic head_load;
+  logic head_valid_d;
+  logic tail_valid_d;
   logic ready_d;
 
-  assign skid_load     = !skid_valid_q || consume;
-  assign skid_valid_d  = skid_valid_q ? !consume || input_valid_q : input_valid_q && !consume;
-  assign input_valid_d = port_beat || (input_valid_q && skid_valid_q && !consume);
-  assign ready_d       = !(skid_valid_d && input_valid_d) && fill_d == '0 && !holding_d;
+  assign head_load    = !head_valid_q || consume;
+  assign head_valid_d = !head_load || tail_valid_q || port_beat;
+  assign tail_valid_d = head_load ? tail_valid_q && port_beat : tail_valid_q || port_beat;
+  assign ready_d      = !(head_valid_d && tail_valid_d) && fill_d == '0 && !holding_d;
 
   // Register the control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q        <= 1'b0;
-      input_valid_q  <= 1'b0;
-      skid_valid_q   <= 1'b0;
+      head_valid_q   <= 1'b0;
+      tail_valid_q   <= 1'b0;
       mode_q         <= MODE_IDLE;
       ens_open_q     <= 1'b0;
       storing_q      <= 1'b0;
@@ -476,8 +480,8 @@ module kdb_cf_ingest
       base_q         <= '0;
     end else begin
       ready_q        <= ready_d;
-      input_valid_q  <= input_valid_d;
-      skid_valid_q   <= skid_valid_d;
+      head_valid_q   <= head_valid_d;
+      tail_valid_q   <= tail_valid_d;
       mode_q         <= mode_d;
       ens_open_q     <= ens_open_d;
       storing_q      <= storing_d;
@@ -501,17 +505,24 @@ module kdb_cf_ingest
   end
 
   always_ff @(posedge clk) begin
-    if (port_beat) begin
-      input_data_q  <= s_axis_tdata;
-      input_tid_q   <= s_axis_tid;
-      input_tuser_q <= s_axis_tuser;
-      input_last_q  <= s_axis_tlast;
+    if (head_load) begin
+      if (tail_valid_q) begin
+        head_data_q  <= tail_data_q;
+        head_tid_q   <= tail_tid_q;
+        head_tuser_q <= tail_tuser_q;
+        head_last_q  <= tail_last_q;
+      end else begin
+        head_data_q  <= s_axis_tdata;
+        head_tid_q   <= s_axis_tid;
+        head_tuser_q <= s_axis_tuser;
+        head_last_q  <= s_axis_tlast;
+      end
     end
-    if (skid_load) begin
-      skid_data_q  <= input_data_q;
-      skid_tid_q   <= input_tid_q;
-      skid_tuser_q <= input_tuser_q;
-      skid_last_q  <= input_last_q;
+    if (port_beat) begin
+      tail_data_q  <= s_axis_tdata;
+      tail_tid_q   <= s_axis_tid;
+      tail_tuser_q <= s_axis_tuser;
+      tail_last_q  <= s_axis_tlast;
     end
   end
 
@@ -597,27 +608,33 @@ module kdb_cf_ingest
 
   // Input queue and ready
   a_queue_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q && input_valid_q |-> !ready_q)
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid_q && tail_valid_q |-> !ready_q)
   else $error("ready high with both input registers full");
 
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_valid_q |-> head_valid_q)
+  else $error("tail register holds a beat ahead of an empty head");
+
   a_queue_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) input_valid_q && skid_valid_q && !consume
-      |=> input_valid_q && $stable(
-      {input_data_q, input_tid_q, input_tuser_q, input_last_q}
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid_q && !consume
+      |=> head_valid_q && $stable(
+      {head_data_q, head_tid_q, head_tuser_q, head_last_q}
   ))
-  else $error("input beat lost while the skid register waits");
+  else $error("head beat changed before it was consumed");
 
   a_queue_move :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      input_valid_q && (skid_valid_q ? consume : !consume) |=> skid_valid_q)
-  else $error("input beat not moved to the skid register");
+  assert property (@(posedge clk) disable iff (!rst_n) tail_valid_q && consume
+      |=> head_valid_q && {head_data_q, head_tid_q, head_tuser_q, head_last_q} == $past(
+      {tail_data_q, tail_tid_q, tail_tuser_q, tail_last_q}
+  ))
+  else $error("tail beat not moved to the head register");
 
   a_fill_not_ready :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q != '0 |-> !ready_q)
   else $error("ready high during zero fill");
 
-  a_hold_skid :
-  assert property (@(posedge clk) disable iff (!rst_n) holding_q |-> skid_valid_q && !ready_q)
+  a_hold_head :
+  assert property (@(posedge clk) disable iff (!rst_n) holding_q |-> head_valid_q && !ready_q)
   else $error("hold-off without a waiting first beat");
 
   a_hold_bound :
@@ -635,8 +652,8 @@ module kdb_cf_ingest
   else $error("zero fill outside an open ensemble");
 
   a_gate_range :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_q == MODE_RUN |-> gate_q[0] <= gates_q
-      && gate_q[1] <= gates_q && gate_q[2] <= gates_q && gate_q[3] <= gates_q)
+  assert property (@(posedge clk) disable iff (!rst_n) mode_q == MODE_RUN |-> line_gate[0] <= gates_q
+      && line_gate[1] <= gates_q && line_gate[2] <= gates_q && line_gate[3] <= gates_q)
   else $error("gate count past D");
 
   a_close_open :
