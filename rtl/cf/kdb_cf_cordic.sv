@@ -3,9 +3,11 @@
 module kdb_cf_cordic
   import kdb_cf_pkg::*;
 #(
-    localparam int NORM_W = NORM_MSB + 2
+    localparam int NORM_W  = NORM_MSB + 2,
+    localparam int LATENCY = CORDIC_STAGES + 1
 ) (
     input  logic                       clk,
+    input  logic        [   LATENCY:1] stage_valid_i,
     input  logic signed [  NORM_W-1:0] x_i,
     input  logic signed [  NORM_W-1:0] y_i,
     output logic signed [CORDIC_W-1:0] x_o,
@@ -142,21 +144,23 @@ module kdb_cf_cordic
 `ifndef SYNTHESIS
   localparam logic signed [CORDIC_W-1:0] LIMIT = CORDIC_W'(1) <<< (CORDIC_W - 2);
 
+  // Check only the stages that hold a gate
+  // The datapath has no reset, so the other stages can hold anything. The
+  // registers of iteration i are i + 1 cycles behind x_i and y_i.
+
   // x stays positive and both parts keep a guard bit of headroom
   for (genvar i = 0; i <= CORDIC_STAGES; i++) begin : g_range_check
     a_range :
-    assert property (@(posedge clk) !$isunknown(
-        x[i]
-    ) |-> x[i] >= 0 && x[i] < LIMIT && y[i] < LIMIT && y[i] > -LIMIT)
+    assert property (@(posedge clk) stage_valid_i[i+1]
+        |-> x[i] >= 0 && x[i] < LIMIT && y[i] < LIMIT && y[i] > -LIMIT)
     else $error("CORDIC stage %0d left its range", i);
   end
 
   // Every copy equals the sign of the y it stands for
   for (genvar i = 0; i < CORDIC_STAGES; i++) begin : g_sign_check
     a_sign_copies :
-    assert property (@(posedge clk) !$isunknown(
-        y[i]
-    ) |-> negative_q[i] == {COPIES{y[i][CORDIC_W-1]}})
+    assert property (@(posedge clk) stage_valid_i[i+1]
+        |-> negative_q[i] == {COPIES{y[i][CORDIC_W-1]}})
     else $error("CORDIC stage %0d sign copies disagree with y", i);
   end
 `endif

@@ -181,11 +181,12 @@ module kdb_cf_estimate
   logic        [ ANGLE_W-1:0] cordic_z;
 
   kdb_cf_cordic u_cordic (
-      .clk(clk),
-      .x_i(x0_4),
-      .y_i(y0_4),
-      .x_o(cordic_x),
-      .z_o(cordic_z)
+      .clk          (clk),
+      .stage_valid_i(valid[CORDIC_STAGE:NORM_STAGE+1]),
+      .x_i          (x0_4),
+      .y_i          (y0_4),
+      .x_o          (cordic_x),
+      .z_o          (cordic_z)
   );
 
   // Round the angle to the velocity
@@ -205,41 +206,46 @@ module kdb_cf_estimate
   kdb_cf_log2 #(
       .VALUE_W(R_W)
   ) u_log_r0 (
-      .clk    (clk),
-      .value_i(r0_1),
-      .log_o  (log_r0)
+      .clk          (clk),
+      .stage_valid_i(valid[LOG_STAGE:2]),
+      .value_i      (r0_1),
+      .log_o        (log_r0)
   );
 
   kdb_cf_log2 #(
       .VALUE_W(PRODUCT_W)
   ) u_log_samples (
-      .clk    (clk),
-      .value_i(samples_1),
-      .log_o  (log_samples)
+      .clk          (clk),
+      .stage_valid_i(valid[LOG_STAGE:2]),
+      .value_i      (samples_1),
+      .log_o        (log_samples)
   );
 
   kdb_cf_log2 #(
       .VALUE_W(N_W)
   ) u_log_rows (
-      .clk    (clk),
-      .value_i(rows_1),
-      .log_o  (log_rows)
+      .clk          (clk),
+      .stage_valid_i(valid[LOG_STAGE:2]),
+      .value_i      (rows_1),
+      .log_o        (log_rows)
   );
 
   kdb_cf_log2 #(
       .VALUE_W(N_W)
   ) u_log_lags (
-      .clk    (clk),
-      .value_i(lags_1),
-      .log_o  (log_lags)
+      .clk          (clk),
+      .stage_valid_i(valid[LOG_STAGE:2]),
+      .value_i      (lags_1),
+      .log_o        (log_lags)
   );
 
   kdb_cf_log2 #(
       .VALUE_W(CORDIC_W)
   ) u_log_x (
-      .clk    (clk),
-      .value_i(cordic_x),
-      .log_o  (log_x)
+      .clk          (clk),
+      .stage_valid_i(valid[LOG_X_STAGE:CORDIC_STAGE+1]),
+      .value_i      (cordic_x),
+      .log_o        (log_x)
   );
 
   // Delay the side fields and the early results to where they are used
@@ -380,10 +386,11 @@ module kdb_cf_estimate
   logic               spread_low_r;
 
   kdb_cf_exp2 u_exp2 (
-      .clk       (clk),
-      .fraction_i(fraction_s),
-      .shift_i   (shift_s),
-      .ratio_o   (ratio)
+      .clk          (clk),
+      .stage_valid_i(valid[RATIO_STAGE:SPREAD_STAGE+1]),
+      .fraction_i   (fraction_s),
+      .shift_i      (shift_s),
+      .ratio_o      (ratio)
   );
 
   kdb_cf_delay #(

@@ -4,9 +4,11 @@ module kdb_cf_exp2
   import kdb_cf_pkg::*;
 #(
     localparam int SHIFT_W = $clog2(EXP_SHIFT_MAX + 1),
-    localparam int RATIO_W = LOG_FRAC + 1
+    localparam int RATIO_W = LOG_FRAC + 1,
+    localparam int LATENCY = 4
 ) (
     input  logic                clk,
+    input  logic [   LATENCY:1] stage_valid_i,
     input  logic [LOG_FRAC-1:0] fraction_i,
     input  logic [ SHIFT_W-1:0] shift_i,
     output logic [ RATIO_W-1:0] ratio_o
@@ -76,16 +78,18 @@ module kdb_cf_exp2
   end
 
 `ifndef SYNTHESIS
+  // Check only the stages that hold a value, because the datapath has no reset
+  logic unused_stage_valid;
+  assign unused_stage_valid = ^{stage_valid_i[LATENCY], stage_valid_i[1]};
+
   // The interpolation stays below the next table entry
   a_interpolation_bound :
-  assert property (@(posedge clk) !$isunknown({step_2, product_2}) |-> interpolation <= step_2)
+  assert property (@(posedge clk) stage_valid_i[2] |-> interpolation <= step_2)
   else $error("exp2 interpolation passed the next table entry");
 
   // A shift of at least one keeps the ratio within 2^16
   a_ratio_bound :
-  assert property (@(posedge clk) !$isunknown(
-      {shift_3, power_3}
-  ) && shift_3 != '0 |-> scaled <= SUM_W'(1 << LOG_FRAC))
+  assert property (@(posedge clk) stage_valid_i[3] && shift_3 != '0 |-> scaled <= SUM_W'(1 << LOG_FRAC))
   else $error("exp2 ratio above one");
 `endif
 

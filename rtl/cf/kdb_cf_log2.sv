@@ -3,9 +3,11 @@
 module kdb_cf_log2
   import kdb_cf_pkg::*;
 #(
-    parameter int VALUE_W = R_W
+    parameter  int VALUE_W = R_W,
+    localparam int LATENCY = 5
 ) (
     input  logic               clk,
+    input  logic [  LATENCY:1] stage_valid_i,
     input  logic [VALUE_W-1:0] value_i,
     output logic [  LOG_W-1:0] log_o
 );
@@ -118,9 +120,13 @@ module kdb_cf_log2
   end
 
 `ifndef SYNTHESIS
+  // Check only the stages that hold a value, because the datapath has no reset
+  logic unused_stage_valid;
+  assign unused_stage_valid = ^{stage_valid_i[LATENCY], stage_valid_i[3:1]};
+
   // The interpolation stays below the next table entry
   a_interpolation_bound :
-  assert property (@(posedge clk) !$isunknown({step_4, product_4}) |-> interpolation <= step_4)
+  assert property (@(posedge clk) stage_valid_i[4] |-> interpolation <= step_4)
   else $error("log2 interpolation passed the next table entry");
 `endif
 

@@ -136,19 +136,30 @@ module tb_kdb_cf_estimate;
       .est_o (est)
   );
 
+  // Mark each stage of the log2 and exp2 pipelines once it holds a driven input
+  logic [LOG_LATENCY:1] log_stage_valid;
+  logic [EXP_LATENCY:1] exp_stage_valid;
+
+  always @(posedge clk) begin
+    log_stage_valid <= {log_stage_valid[LOG_LATENCY-1:1], 1'b1};
+    exp_stage_valid <= {exp_stage_valid[EXP_LATENCY-1:1], 1'b1};
+  end
+
   kdb_cf_log2 #(
       .VALUE_W(64)
   ) log_dut (
-      .clk    (clk),
-      .value_i(log_in),
-      .log_o  (log_out)
+      .clk          (clk),
+      .stage_valid_i(log_stage_valid),
+      .value_i      (log_in),
+      .log_o        (log_out)
   );
 
   kdb_cf_exp2 exp_dut (
-      .clk       (clk),
-      .fraction_i(exp_fraction),
-      .shift_i   (exp_shift),
-      .ratio_o   (exp_ratio)
+      .clk          (clk),
+      .stage_valid_i(exp_stage_valid),
+      .fraction_i   (exp_fraction),
+      .shift_i      (exp_shift),
+      .ratio_o      (exp_ratio)
   );
 
   initial begin
@@ -669,6 +680,8 @@ module tb_kdb_cf_estimate;
     log_in = '0;
     exp_fraction = '0;
     exp_shift = 5'd1;
+    log_stage_valid = '0;
+    exp_stage_valid = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.3 rst_n = 1'b1;
