@@ -21,6 +21,8 @@ module kdb_cf_autocorr
   localparam int LOW_W = 32;
   localparam int HIGH_W = PRODUCT_W - LOW_W;
   localparam int ACC_HALF_W = R_W / 2;
+  localparam int GROUP_W = 8;
+  localparam int GROUPS = ACC_HALF_W / GROUP_W;
   localparam int PARTS = 3;
   localparam int PART_R0 = 0;
   localparam int PART_RE = 1;
@@ -222,6 +224,19 @@ module kdb_cf_autocorr
     end
   end
 
+  // Copy the first-row flag for every group of accumulator bits
+  // One flag register drove the zero select of all 96 low accumulator bits
+  // ahead of their ripple carry and missed the clock, so each group of bits
+  // has its own copy. The copies carry the keep attribute, because synthesis
+  // would otherwise join them again.
+  (* keep *) logic [PARTS-1:0][GROUPS-1:0] term_first_q;
+
+  always_ff @(posedge clk) begin
+    if (part_valid_q) begin
+      term_first_q <= {(PARTS * GROUPS) {part_ctl_q.first}};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (part_valid_q) begin
       term_ctl_q <= part_ctl_q;
@@ -236,20 +251,33 @@ module kdb_cf_autocorr
   // its carry are summed in one stage and the high half a stage later. The
   // low half of a gate's sum is held beside the high half, because the next
   // gate's first row can overwrite the running low half in that stage.
-  logic                  high_valid_q;
-  row_ctl_t              high_ctl_q;
-  sum_t      [PARTS-1:0] term_wide;
-  acc_half_t [PARTS-1:0] acc_low_q;
-  acc_half_t [PARTS-1:0] acc_low_base;
-  logic      [PARTS-1:0] acc_carry_q;
-  acc_half_t [PARTS-1:0] term_high_q;
+  logic                    high_valid_q;
+  logic                    high_last_q;
+  kdb_cf_tag_t             high_tag_q;
+  sum_t        [PARTS-1:0] term_wide;
+  acc_half_t   [PARTS-1:0] acc_low_q;
+  acc_half_t   [PARTS-1:0] acc_low_base;
+  logic        [PARTS-1:0] acc_carry_q;
+  acc_half_t   [PARTS-1:0] term_high_q;
 
   assign term_wide = {R_W'(term_im_q), R_W'(term_re_q), R_W'(term_r0_q)};
 
   // Start each gate from zero
   always_comb begin
     for (int part = 0; part < PARTS; part++) begin
-      acc_low_base[part] = term_ctl_q.first ? '0 : acc_low_q[part];
+      for (int group = 0; group < GROUPS; group++) begin
+        acc_low_base[part][group*GROUP_W+:GROUP_W] =
+            term_first_q[part][group] ? '0 : acc_low_q[part][group*GROUP_W+:GROUP_W];
+      end
+    end
+  end
+
+  // Copy the first-row flag again for the high accumulators
+  (* keep *) logic [PARTS-1:0][GROUPS-1:0] high_first_q;
+
+  always_ff @(posedge clk) begin
+    if (term_valid_q) begin
+      high_first_q <= {(PARTS * GROUPS) {term_ctl_q.first}};
     end
   end
 
@@ -263,7 +291,8 @@ module kdb_cf_autocorr
 
   always_ff @(posedge clk) begin
     if (term_valid_q) begin
-      high_ctl_q <= term_ctl_q;
+      high_last_q <= term_ctl_q.last;
+      high_tag_q  <= term_ctl_q.tag;
       for (int part = 0; part < PARTS; part++) begin
         {acc_carry_q[part], acc_low_q[part]} <= {1'b0, acc_low_base[part]}
             + {1'b0, term_wide[part][ACC_HALF_W-1:0]};
@@ -274,8 +303,10 @@ module kdb_cf_autocorr
 
   // Add the high halves with the low carry
   logic                    gate_valid_q;
+  logic                    gate_start;
   kdb_cf_tag_t             gate_tag_q;
   acc_half_t   [PARTS-1:0] acc_high_q;
+  acc_half_t   [PARTS-1:0] acc_high_base;
   acc_half_t   [PARTS-1:0] gate_low_q;
   sum_t        [PARTS-1:0] gate_sum;
 
@@ -283,16 +314,44 @@ module kdb_cf_autocorr
     if (!rst_n) begin
       gate_valid_q <= 1'b0;
     end else begin
-      gate_valid_q <= high_valid_q && high_ctl_q.last;
+      gate_valid_q <= high_valid_q && high_last_q;
+    end
+  end
+
+  // Copy the gate valid and line start for each part of the window's zero selects
+  (* keep *)
+  logic [PARTS-1:0] gate_take_q;
+  (* keep *)
+  logic [PARTS-1:0] gate_start_q;
+
+  assign gate_start = high_valid_q && high_last_q && high_tag_q.line_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_take_q  <= '0;
+      gate_start_q <= '0;
+    end else begin
+      gate_take_q  <= {PARTS{high_valid_q && high_last_q}};
+      gate_start_q <= {PARTS{gate_start}};
+    end
+  end
+
+  // Start each gate from zero
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        acc_high_base[part][group*GROUP_W+:GROUP_W] =
+            high_first_q[part][group] ? '0 : acc_high_q[part][group*GROUP_W+:GROUP_W];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (high_valid_q) begin
-      gate_tag_q <= high_ctl_q.tag;
+      gate_tag_q <= high_tag_q;
       for (int part = 0; part < PARTS; part++) begin
-        acc_high_q[part] <= (high_ctl_q.first ? acc_half_t'(0) : acc_high_q[part])
-            + term_high_q[part] + ACC_HALF_W'(acc_carry_q[part]);
+        acc_high_q[part] <= acc_high_base[part] + term_high_q[part]
+            + ACC_HALF_W'(acc_carry_q[part]);
         gate_low_q[part] <= acc_low_q[part];
       end
     end
@@ -312,6 +371,8 @@ module kdb_cf_autocorr
       .clk         (clk),
       .rst_n       (rst_n),
       .gate_valid_i(gate_valid_q),
+      .gate_take_i (gate_take_q),
+      .gate_start_i(gate_start_q),
       .gate_r0_i   (gate_sum[PART_R0]),
       .gate_re_i   (gate_sum[PART_RE]),
       .gate_im_i   (gate_sum[PART_IM]),

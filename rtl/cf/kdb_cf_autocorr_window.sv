@@ -3,18 +3,21 @@
 module kdb_cf_autocorr_window
   import kdb_cf_pkg::*;
 #(
-    parameter type tag_t  = kdb_cf_tag_t,
-    parameter type corr_t = kdb_cf_corr_t
+    parameter  type tag_t  = kdb_cf_tag_t,
+    parameter  type corr_t = kdb_cf_corr_t,
+    localparam int  PARTS  = 3
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  gate_valid_i,
-    input  logic signed [R_W-1:0] gate_r0_i,
-    input  logic signed [R_W-1:0] gate_re_i,
-    input  logic signed [R_W-1:0] gate_im_i,
-    input  tag_t                  gate_tag_i,
-    output corr_t                 corr_o,
-    output logic                  busy_o
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    gate_valid_i,
+    input  logic        [PARTS-1:0] gate_take_i,
+    input  logic        [PARTS-1:0] gate_start_i,
+    input  logic signed [  R_W-1:0] gate_r0_i,
+    input  logic signed [  R_W-1:0] gate_re_i,
+    input  logic signed [  R_W-1:0] gate_im_i,
+    input  tag_t                    gate_tag_i,
+    output corr_t                   corr_o,
+    output logic                    busy_o
 );
 
   localparam int TAIL_MAX = WINDOW_MAX / 2;
@@ -24,7 +27,6 @@ module kdb_cf_autocorr_window
   localparam int TAG_INDEX_W = $clog2(TAIL_MAX);
 
   localparam int HALF_W = R_W / 2;
-  localparam int PARTS = 3;
   localparam int PART_R0 = 0;
   localparam int PART_RE = 1;
   localparam int PART_IM = 2;
@@ -112,12 +114,9 @@ module kdb_cf_autocorr_window
   tag_t [TAIL_MAX-1:0] tag_q;
   logic [INDEX_W-1:0] steps_q;
   logic [COUNT_W-1:0] count_q;
-  sum_t new_r0;
-  sum_t new_re;
-  sum_t new_im;
-  sum_t old_r0;
-  sum_t old_re;
-  sum_t old_im;
+  sum_t [PARTS-1:0] gate_value;
+  sum_t [PARTS-1:0] new_value;
+  sum_t [PARTS-1:0] old_value;
   logic old_present;
   logic old_present_q;
   sum_t old_r0_q;
@@ -126,14 +125,29 @@ module kdb_cf_autocorr_window
   logic [INDEX_W-1:0] steps;
   logic [COUNT_W-1:0] count;
 
-  assign new_r0 = gate_valid_i ? gate_r0_i : '0;
-  assign new_re = gate_valid_i ? gate_re_i : '0;
-  assign new_im = gate_valid_i ? gate_im_i : '0;
+  sum_t [PARTS-1:0] old_value_q;
+  (* keep *) logic [PARTS-1:0] old_present_copy_q;
+
+  assign gate_value  = {gate_im_i, gate_re_i, gate_r0_i};
+  assign old_value_q = {old_im_q, old_re_q, old_r0_q};
+
   // Drop the gate leaving the window, none before the line's first gate
   assign old_present = !line_start && old_present_q;
-  assign old_r0 = old_present ? old_r0_q : '0;
-  assign old_re = old_present ? old_re_q : '0;
-  assign old_im = old_present ? old_im_q : '0;
+
+  // Zero the low halves on the copies of the valid and line start
+  // A single valid drove the zero selects of all 192 low bits ahead of the
+  // subtract, so each part takes its own copies. The high halves are only
+  // registered in the first cycle and use the shared flags.
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      new_value[part][R_W-1:HALF_W] = gate_valid_i ? gate_value[part][R_W-1:HALF_W] : '0;
+      new_value[part][HALF_W-1:0] = gate_take_i[part] ? gate_value[part][HALF_W-1:0] : '0;
+      old_value[part][R_W-1:HALF_W] = old_present ? old_value_q[part][R_W-1:HALF_W] : '0;
+      old_value[part][HALF_W-1:0] = old_present_copy_q[part] && !gate_start_i[part]
+          ? old_value_q[part][HALF_W-1:0] : '0;
+    end
+  end
+
   assign steps = line_start ? '0 : steps_q;
   assign count = (line_start ? '0 : count_q) + COUNT_W'(gate_valid_i) - COUNT_W'(old_present);
 
@@ -155,9 +169,11 @@ module kdb_cf_autocorr_window
   // This keeps the eight-way select out of the stage of the subtract.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      old_present_q <= 1'b0;
+      old_present_q      <= 1'b0;
+      old_present_copy_q <= '0;
     end else begin
-      old_present_q <= present_q[oldest_q];
+      old_present_q      <= present_q[oldest_q];
+      old_present_copy_q <= {PARTS{present_q[oldest_q]}};
     end
   end
 
@@ -169,9 +185,9 @@ module kdb_cf_autocorr_window
 
   always_ff @(posedge clk) begin
     if (step) begin
-      r0_q  <= {r0_q[WINDOW_MAX-2:0], new_r0};
-      re_q  <= {re_q[WINDOW_MAX-2:0], new_re};
-      im_q  <= {im_q[WINDOW_MAX-2:0], new_im};
+      r0_q  <= {r0_q[WINDOW_MAX-2:0], new_value[PART_R0]};
+      re_q  <= {re_q[WINDOW_MAX-2:0], new_value[PART_RE]};
+      im_q  <= {im_q[WINDOW_MAX-2:0], new_value[PART_IM]};
       tag_q <= {tag_q[TAIL_MAX-2:0], gate_tag_i};
     end
   end
@@ -190,11 +206,6 @@ module kdb_cf_autocorr_window
   logic [PARTS-1:0] diff_carry_q;
   half_t [PARTS-1:0] new_high_q;
   half_t [PARTS-1:0] old_high_q;
-  sum_t [PARTS-1:0] new_value;
-  sum_t [PARTS-1:0] old_value;
-
-  assign new_value = {new_im, new_re, new_r0};
-  assign old_value = {old_im, old_re, old_r0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,6 +317,12 @@ module kdb_cf_autocorr_window
   a_steps_apart :
   assert property (@(posedge clk) disable iff (!rst_n) step |=> !step)
   else $error("window steps in consecutive cycles");
+
+  a_copies_equal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gate_take_i == {PARTS{gate_valid_i}} && gate_start_i == {PARTS{line_start}}
+      && old_present_copy_q == {PARTS{old_present_q}})
+  else $error("copies of the valid, line start or oldest flag differ");
 
   a_oldest_current :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> old_present_q == present_q[oldest_q]
