@@ -136,7 +136,7 @@ BLOCKS = {
         "build": ROOT / "build/cf_mutants",
         "seed": "kdb-cf-mutants",
         "rtl": "rtl/cf/kdb_cf*.sv",
-        "excluded": {"kdb_cf_pkg.sv"},
+        "excluded": {"kdb_cf_pkg.sv", "kdb_cf_log2_rom.sv", "kdb_cf_exp2_rom.sv"},
         "units": "dv/cf/unit/*/unit.mk",
         "default_test": "test-cf-smoke",
         "generic_words": re.compile(
