@@ -12,6 +12,7 @@ module tb_kdb_cf_autocorr;
   localparam int Y_MAX = 2 ** (Y_W - 1) - 1;
   localparam int Y_MIN = -(2 ** (Y_W - 1));
   localparam int CASE_LIMIT = 400_000;
+  localparam int IDLE_CYCLES = 4 * LATENCY;
   localparam int WATCHDOG = 3_000_000;
 
   // One output the unit owes
@@ -245,6 +246,27 @@ module tb_kdb_cf_autocorr;
     end
   endtask
 
+  // Hold the input idle after reset, and expect no output valid and no busy,
+  // both known. Every stage valid must come from reset here, not from the start
+  // state of the flops.
+  task automatic case_idle();
+    int bad = 0;
+    for (int c = 0; c < IDLE_CYCLES; c++) begin
+      @(posedge clk);
+      if (corr.valid !== 1'b0 || busy !== 1'b0) begin
+        bad++;
+        mismatch($sformatf("idle after reset: valid %b, busy %b", corr.valid, busy));
+      end
+    end
+    if (bad == 0) begin
+      passed++;
+      $display("pass idle after reset: %0d cycles, no output and not busy", IDLE_CYCLES);
+    end else begin
+      failed++;
+      $display("FAIL idle after reset: %0d of %0d cycles wrong", bad, IDLE_CYCLES);
+    end
+  endtask
+
   task automatic case_n2();
     int e0 = errors;
     int o0 = outputs_seen;
@@ -333,6 +355,7 @@ module tb_kdb_cf_autocorr;
     @(posedge clk);
     $display("tb_kdb_cf_autocorr: latency %0d, seed %0d", LATENCY, SEED);
 
+    case_idle();
     case_n2();
     case_windows();
     case_extremes();
