@@ -5,13 +5,16 @@ CF_INGEST_BUILD := $(BUILD)/cf/ingest
 CF_INGEST_RTL := rtl/cf/kdb_cf_pkg.sv rtl/cf/kdb_cf_ingest_buffers.sv rtl/cf/kdb_cf_ingest.sv
 CF_INGEST_TB := $(CF_INGEST_DIR)/tb_kdb_cf_ingest.sv
 CF_INGEST_SEEDS ?= 1 2 3
+CF_INGEST_RANDOM_START_SEEDS ?= 1 2 3 4
 CF_INGEST_ENSEMBLES ?= 40
 
 UNIT_TESTS += test-cf-ingest
 
 .PHONY: test-cf-ingest coverage-cf-ingest
 
-# Run the directed cases and the random groups once per seed
+# Run the directed cases and the random groups once per seed, then again
+# from a random two-state start of the unit's flops, so that control state
+# that is not reset shows up in the checks and assertions after reset
 test-cf-ingest:
 	@mkdir -p $(CF_INGEST_BUILD)
 	@rm -f $(CF_INGEST_BUILD)/seed_*.log
@@ -22,6 +25,15 @@ test-cf-ingest:
 	  $(SIM_SV) $(SIM_SV_FLAGS) -G SEED=$$seed -G RANDOM_ENSEMBLES=$(CF_INGEST_ENSEMBLES) \
 	    $(CF_INGEST_RTL) $(CF_INGEST_TB) $(SIM_TOP) tb_kdb_cf_ingest $(SIM_SEED) $$seed > $$log 2>&1 \
 	    || { status=1; extra=$$((extra + 1)); echo "seed $$seed: simulator reported an error"; }; \
+	  grep -E "^(pass|FAIL|ERROR|watchdog)|ERROR" $$log | head -n 40 || true; \
+	done; \
+	for seed in $(CF_INGEST_RANDOM_START_SEEDS); do \
+	  seeds=$$((seeds + 1)); log=$(CF_INGEST_BUILD)/seed_start_$$seed.log; \
+	  echo "test-cf-ingest: simulator, random start $$seed"; \
+	  $(SIM_SV) $(SIM_SV_FLAGS) $(call SIM_RANDOM_INIT,$$seed,kdb_cf_ingest) -G SEED=$$seed \
+	    -G RANDOM_ENSEMBLES=$(CF_INGEST_ENSEMBLES) \
+	    $(CF_INGEST_RTL) $(CF_INGEST_TB) $(SIM_TOP) tb_kdb_cf_ingest $(SIM_SEED) $$seed > $$log 2>&1 \
+	    || { status=1; extra=$$((extra + 1)); echo "random start $$seed: simulator reported an error"; }; \
 	  grep -E "^(pass|FAIL|ERROR|watchdog)|ERROR" $$log | head -n 40 || true; \
 	done; \
 	cat $(CF_INGEST_BUILD)/seed_*.log | awk -v extra=$$extra -v seeds=$$seeds \
