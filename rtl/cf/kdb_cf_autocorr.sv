@@ -15,7 +15,7 @@ module kdb_cf_autocorr
 );
 
   localparam int MUL_STAGES = 5;
-  localparam int LIMB_W = 15;
+  localparam int LIMB_W = 13;
   localparam int PRODUCT_W = 2 * Y_W;
   localparam int TERM_W = PRODUCT_W + 1;
   localparam int LOW_W = 32;
