@@ -68,7 +68,7 @@ def cases_of_make_target(job, sub_cases):
     # A target that names its own cases reports them, otherwise it is one case
     text = job["log"].read_text(errors="replace")
     name = job["name"]
-    found = re.findall(rf"^  (pass|FAIL)  ({re.escape(name)}/\S+)", text, re.MULTILINE) if sub_cases else []
+    found = re.findall(rf"^  (pass|FAIL)  ({re.escape(name)}/[^\s:]+)", text, re.MULTILINE) if sub_cases else []
     results = RESULT.findall(text)
     problem = None
     if job["status"] is None:
