@@ -19,13 +19,19 @@ Clock and reset
 
 The block has one clock (``clk``, 400 MHz, the slice's clock) and one
 asynchronous active-low reset (``rst_n``). Every other input is synchronous
-to ``clk``. Reset is asserted at once and released through a two-stage
-synchronizer, so the block leaves reset at the second rising edge of ``clk``
-after ``rst_n`` is sampled high.
+to ``clk``. ``rst_n`` reaches the block through a two-stage synchronizer in
+both directions, so every register and every output of the block changes
+only at a rising edge of ``clk``, and the clock must run for a reset to act.
+With ``rst_n`` first sampled low at edge a, the inputs sampled at edge a are
+the last that the block acts on, and every register and output holds its
+reset value from edge a + 1. With ``rst_n`` first sampled high at edge r,
+the inputs sampled at edge r + 2 are the first that the block acts on, so
+the cycle that ends at edge r + 2 is the first cycle after reset. A low
+pulse of ``rst_n`` that no rising edge samples has no effect.
 
-While the block is in reset, including those two cycles, ``s_axis_tready``,
-``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are low, so no port
-accepts or offers a transfer.
+While the block is in reset, from edge a + 1 up to edge r + 2,
+``s_axis_tready``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are low,
+so no port accepts or offers a transfer.
 
 Reset returns every register, flag and counter to its reset value and both
 filter pages to zero, frees both buffers, empties the output FIFO and drops

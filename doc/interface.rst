@@ -18,10 +18,17 @@ Clock and reset
 ---------------
 
 The slice has one clock (``clk``, 400 MHz) and one asynchronous active-low
-reset (``rst_n``). Every input is synchronous to ``clk``. Reset is asserted
-at once and released through a two-stage synchronizer, so the slice leaves
-reset at the second rising edge of ``clk`` after ``rst_n`` is sampled high.
-While the slice is in reset, including those two cycles:
+reset (``rst_n``). Every input is synchronous to ``clk``. ``rst_n`` reaches
+the slice through a two-stage synchronizer in both directions, so every
+register and every output of the slice changes only at a rising edge of
+``clk``, and the clock must run for a reset to act. With ``rst_n`` first
+sampled low at edge a, the inputs sampled at edge a are the last that the
+slice acts on, and every register and output holds its reset value from
+edge a + 1. With ``rst_n`` first sampled high at edge r, the inputs sampled
+at edge r + 2 are the first that the slice acts on, so the cycle that ends
+at edge r + 2 is the first cycle after reset. A low pulse of ``rst_n`` that
+no rising edge samples has no effect. While the slice is in reset, from edge
+a + 1 up to edge r + 2:
 
 * ``s_apb_pready``, ``m_axis_tvalid``, ``cascade_out_valid`` and ``irq`` are
   low, so no APB access completes and no beat is offered,
@@ -37,8 +44,9 @@ alone empties its queue and line table while the others continue. Its
 cascade output is then not valid, so downstream slices treat its contribution
 as zero and mark the affected lines (see `Cascade`_), until the host gives the
 reset slice descriptors again. A reset inside a period ends the slice's beats
-at once. The next slice down then keeps the upstream words of the beats that
-arrived before the reset, adds zero in place of the upstream from the first
+at edge a + 1, so the beats registered up to edge a are sent. The next slice
+down then keeps the upstream words of the beats that arrived before the
+reset, adds zero in place of the upstream from the first
 beat with the valid low to the end of the period, and marks that period.
 Because lines are matched by the line number
 that the host writes into each descriptor, the next line that every slice

@@ -27,11 +27,21 @@ Clock and reset
 The block has one clock (``clk``, 400 MHz, the same clock as the slice) and
 one asynchronous active-low reset (``rst_n``). Every input other than
 ``rst_n`` and ``hv_fault`` is synchronous to ``clk``. Transmit time has a
-resolution of one clock, 2.5 ns. Reset is asserted at once and released
-through a two-stage synchronizer, so the block leaves reset at the second
-rising edge of ``clk`` after ``rst_n`` is sampled high.
+resolution of one clock, 2.5 ns. ``rst_n`` clears ``tx_p``, ``tx_n`` and
+``tx_active`` at once through the asynchronous clear of the fault clamp (see
+`High-voltage fault`_), without a clock edge and with the clock stopped.
+Everything else sees ``rst_n`` through a two-stage synchronizer in both
+directions, so every other register and every other output changes only at
+a rising edge of ``clk``, and the clock must run for the rest of the block
+to reset. With ``rst_n`` first sampled low at edge a, the inputs sampled at
+edge a are the last that the block acts on, and every register and output
+holds its reset value from edge a + 1. With ``rst_n`` first sampled high at
+edge r, the inputs sampled at edge r + 2 are the first that the block acts
+on, so the cycle that ends at edge r + 2 is the first cycle after reset. A
+low pulse of ``rst_n`` that no rising edge samples clears the pulser outputs
+and ``tx_active`` and has no other effect.
 
-While the block is in reset, including those two cycles:
+While the block is in reset, from edge a + 1 up to edge r + 2:
 
 * ``tx_p`` and ``tx_n`` are all low, so every element is clamped,
 * ``tx_active``, ``line_trigger``, ``ready_out`` and ``irq`` are low,
@@ -40,11 +50,14 @@ While the block is in reset, including those two cycles:
 * ``s_apb_pready`` is low, so no APB access completes,
 * ``sync_in``, ``ready_in`` and ``halt_in`` are ignored.
 
-``halt_out`` comes from a flop that reset sets. It drops at the first rising
-edge of ``clk`` after the block leaves reset, so an instance in reset holds
-every other instance halted (see `Several instances`_). An APB access whose
-setup phase falls in the first cycle after the block leaves reset completes
-normally, with the one wait state of every access.
+The pulser outputs and ``tx_active`` are low from the moment ``rst_n`` falls
+and stay low until the clamp's clear is released after reset (see
+`High-voltage fault`_). ``halt_out`` comes from a flop that reset sets, so it
+rises at edge a + 1. It drops at the first rising edge of ``clk`` after the
+block leaves reset, so an instance in reset holds every other instance
+halted (see `Several instances`_). An APB access whose setup phase falls in
+the first cycle after the block leaves reset completes normally, with the
+one wait state of every access.
 
 Reset clears every register, flag and counter to its reset value, the
 element table to zero and every waveform run to the end code. The event
