@@ -317,19 +317,21 @@ The ensemble after a complete one starts at the next beat that is a line's
 first beat, of any beam. When no buffer is free at that beat, the block
 accepts the beat and keeps it. ``s_axis_tready`` stays high in the next
 cycle, so one more beat can be accepted and kept, and is then low
-(``STATUS.holding``) from the second cycle after the first beat was
-accepted until a buffer is freed or for at most ``HOLD`` cycles. If a buffer is freed in time, the ensemble starts there and nothing
+(``STATUS.holding``) from the second cycle after the first beat was accepted
+until a buffer is freed or for at most ``HOLD`` cycles. A kept beat is
+classified in the cycle after it is accepted, so its line shape errors are
+flagged and counted then, and it is written when the hold-off ends on a free
+buffer. If a buffer is freed in time, the ensemble starts there and nothing
 is lost. Otherwise the block discards the whole ensemble
 (``STATUS.discarding``). It decides so in the last cycle of the hold-off,
-which is cycle a + 1 + ``HOLD`` when the first beat was accepted in cycle
-a, and counts the ensemble in ``ENS_LOST`` with ``FLAGS.lost`` in that
-cycle, so both read the new value from cycle a + 4 + ``HOLD``. It then
-accepts the ensemble's beats without storing them, still counting its
-firings. The ensemble after it is treated like any other. With
-``HOLD`` at 0 an ensemble that finds no free buffer is discarded at once.
-Set ``HOLD`` below the number of cycles that the sender can absorb, so that
-the block never overflows the sender's FIFO (the slice's output FIFO holds
-2,048 beats).
+which is cycle a + 1 + ``HOLD`` when the first beat was accepted in cycle a,
+and counts the ensemble in ``ENS_LOST`` with ``FLAGS.lost`` in that cycle,
+so both read the new value from cycle a + 4 + ``HOLD``. It then accepts the
+ensemble's beats without storing them, still counting its firings. The
+ensemble after it is treated like any other. With ``HOLD`` at 0 an ensemble
+that finds no free buffer is discarded at once. Set ``HOLD`` below the
+number of cycles that the sender can absorb, so that the block never
+overflows the sender's FIFO (the slice's output holds 2,052 beats).
 
 A stalled output thus costs whole ensembles, never the firing order.
 Nothing that has reached a buffer is lost. When ``m_axis_tready`` is low for

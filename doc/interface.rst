@@ -271,8 +271,10 @@ Errors
 Every flag is sticky and cleared by writing 1 to its bit in ``FLAGS``.
 ``irq`` is a register output. It is high in the cycle after any flag whose
 ``IRQ_MASK`` bit is 1 is set, and low in the cycle after no such flag is
-set. The flags, counters and line table changes of one trigger take effect
-in one cycle. The event counters (``LINES_DONE`` to ``LINES_DROPPED``) stop
+set. A trigger in cycle t changes ``STATUS.queue_count`` for a read whose
+first access cycle is t + 1, and its flags, counters and line table changes
+(``STATUS.lines``, the in-use bits and the table holds) together from
+t + 2. The event counters (``LINES_DONE`` to ``LINES_DROPPED``) stop
 at 2^32 − 1 and do not wrap.
 
 Requests that meet
@@ -293,6 +295,9 @@ Requests that meet
    * - Trigger and sample enable in one cycle
      - That sample is line sample 0 of the new line and is not owned by the
        line that the trigger closes.
+   * - Trigger and a rejected sample enable in one cycle
+     - The line that the trigger closes is marked. The line that it commits
+       is not, because its line sample 0 is a later enable.
    * - Two triggers with no accepted enable between them
      - The second aborts the line of the first, which has acquired nothing.
        That line is removed at once. It sets ``abort`` and counts in
@@ -303,10 +308,11 @@ Requests that meet
        in that cycle. A push in the same cycle as a table write that it would
        hold does not fail for that reason, and the write succeeds. The push
        then holds the table.
-   * - Table write in the cycle in which a trigger removes the table's last
-       holder (a line that acquired nothing)
-     - The write is judged on the holders before the trigger, so it fails.
-       A write one cycle later completes.
+   * - Table or ``HOLDOFF`` write in the cycle in which a trigger removes
+       its last holder (a line that acquired nothing)
+     - The write is judged on the holders before the trigger, so it fails,
+       and so does a write one cycle later. A write two cycles later
+       completes.
    * - Table or ``HOLDOFF`` write in the cycle in which a line table entry is
        freed
      - The entry is freed two cycles after the accepted sample enable that
@@ -339,12 +345,11 @@ Every access takes exactly one wait state: ``pready`` is low in the first
 cycle of the access phase and high in the second, together with ``prdata``
 and ``pslverr``. A write takes effect in the cycle ``pready`` is high. A
 read returns the value that the register held in the first cycle of the
-access phase. A
-write with ``pstrb`` other than 4'b1111 fails. ``pprot`` is ignored. An
-access to an unmapped address fails, and an address whose bits 1:0 are not
-zero is unmapped. A write to ``HOLDOFF`` outside 256 to 1,014 fails. A write to a read-only
-register fails. A read of a write-only register returns 0. A failed access
-changes nothing.
+access phase. A write with ``pstrb`` other than 4'b1111 fails. ``pprot`` is
+ignored. An access to an unmapped address fails, and an address whose bits
+1:0 are not zero is unmapped. A write to ``HOLDOFF`` fails unless its whole
+32-bit value is 256 to 1,014. A write to a read-only register fails. A read
+of a write-only register returns 0. A failed access changes nothing.
 
 The register map, with every field, reset value and range, is in
 :doc:`registers`, which is generated with the C header and the Python
@@ -566,7 +571,8 @@ mark it raised on this or an earlier beat of the period, and of the upstream
 mark of every beat of the period up to this one that it added. The mark of a
 period is the OR of the marks of its beats, so a mark raised on a later beat
 reaches the terminal output of that period. The terminal slice also drives
-its cascade output.
+its cascade output. Its cascade output carries the line mark without the mark
+of an output FIFO overflow, which reaches only the stream.
 
 Coherence weighting
 -------------------
@@ -635,18 +641,19 @@ one ``tlast`` beat. A line is marked when any of its periods was marked in
 any slice (abort, spacing, cascade disagreement or drop) or when its output
 overflowed the FIFO.
 
-The output FIFO holds 2,048 beats. When a beat does not fit, the rest of
-the line is dropped and every beam of the line that has not had its
-``tlast`` beat owes one termination beat (``tdata`` 0, ``tuser[1]`` 1,
-``tlast`` 1, ``tuser[0]`` 1 if it is the beam's first beat). Owed
-terminations are written ahead of any later beat as soon as there is room.
-A line whose first beat arrives while terminations are still owed is
-dropped whole, writes no beat and is counted in ``LINES_DROPPED``
-(``line_drop``). A dropped line (abort or late setup) writes one termination
-beat per active beam. If those beats find terminations still owed, the
-dropped line is itself dropped whole and counted. If they do not fit, they
-become owed like any other termination, which alone does not set
-``fifo_full``. Non-terminal slices keep ``m_axis_tvalid`` low.
+The output holds 2,052 beats, the 2,048 of the FIFO and four ahead of the
+port. When a beat does not fit, the rest of the line is dropped and every
+beam of the line that has not had its ``tlast`` beat owes one termination
+beat (``tdata`` 0, ``tuser[1]`` 1, ``tlast`` 1, ``tuser[0]`` 1 if it is the
+beam's first beat). Owed terminations are written in beam order ahead of any
+later beat as soon as there is room. A line whose first beat arrives while
+terminations are still owed is dropped whole, writes no beat and is counted
+in ``LINES_DROPPED`` (``line_drop``). A dropped line (abort or late setup)
+writes one termination beat per active beam. If those beats find
+terminations still owed, the dropped line is itself dropped whole and
+counted. If they do not fit, they become owed like any other termination,
+which alone does not set ``fifo_full``. Non-terminal slices keep
+``m_axis_tvalid`` low.
 
 ``LINES_OUT`` counts lines whose every beam ended with a ``tlast`` beat
 written to the FIFO, termination beats included, and ``LINES_MARKED`` those

@@ -370,8 +370,8 @@ def write_rst(registers, tables, source_name=SOURCE_NAME, block=None):
 
     lines += ["Fields", "------", "",
               "A range applies when ``DESC_PUSH`` is written, except for ``HOLDOFF``,",
-              "whose range applies to its own write. A value outside the range",
-              "fails the access with ``pslverr``, and nothing changes.", ""]
+              "whose range applies to the whole 32-bit value of its own write. A value",
+              "outside the range fails the access with ``pslverr``, and nothing changes.", ""]
     for reg in registers:
         title = reg["name"]
         lines += [title, "~" * len(title), ""]
