@@ -23,15 +23,20 @@ to ``clk``. ``rst_n`` reaches the block through a two-stage synchronizer in
 both directions, so every register and every output of the block changes
 only at a rising edge of ``clk``, and the clock must run for a reset to act.
 With ``rst_n`` first sampled low at edge a, the inputs sampled at edge a are
-the last that the block acts on, and every register and output holds its
-reset value from edge a + 1. With ``rst_n`` first sampled high at edge r,
+the last that the block acts on, and the block is in reset from edge a + 1. With ``rst_n`` first sampled high at edge r,
 the inputs sampled at edge r + 2 are the first that the block acts on, so
 the cycle that ends at edge r + 2 is the first cycle after reset. A low
 pulse of ``rst_n`` that no rising edge samples has no effect.
 
 While the block is in reset, from edge a + 1 up to edge r + 2,
 ``s_axis_tready``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are low,
-so no port accepts or offers a transfer.
+so no port accepts or offers a transfer. A transfer that completes at edge
+a + 1 is the last one before the reset. A beat accepted there is lost with
+the rest of the block's state, an output beat offered there counts as sent,
+and an APB access there completes, but its write has no effect. The output
+payload (``m_axis_tdata``, ``m_axis_tid``, ``m_axis_tuser`` and
+``m_axis_tlast``) is undefined while ``m_axis_tvalid`` is low, in reset as at
+other times.
 
 Reset returns every register, flag and counter to its reset value and both
 filter pages to zero, frees both buffers, empties the output FIFO and drops

@@ -23,16 +23,22 @@ the slice through a two-stage synchronizer in both directions, so every
 register and every output of the slice changes only at a rising edge of
 ``clk``, and the clock must run for a reset to act. With ``rst_n`` first
 sampled low at edge a, the inputs sampled at edge a are the last that the
-slice acts on, and every register and output holds its reset value from
-edge a + 1. With ``rst_n`` first sampled high at edge r, the inputs sampled
-at edge r + 2 are the first that the slice acts on, so the cycle that ends
-at edge r + 2 is the first cycle after reset. A low pulse of ``rst_n`` that
+slice acts on, and the slice is in reset from edge a + 1. With ``rst_n``
+first sampled high at edge r, the inputs sampled at edge r + 2 are the first
+that the slice acts on, so the cycle that ends at edge r + 2 is the first
+cycle after reset. A low pulse of ``rst_n`` that
 no rising edge samples has no effect. While the slice is in reset, from edge
 a + 1 up to edge r + 2:
 
 * ``s_apb_pready``, ``m_axis_tvalid``, ``cascade_out_valid`` and ``irq`` are
   low, so no APB access completes and no beat is offered,
 * ``sample_en`` and ``trigger`` are ignored.
+
+A transfer that completes at edge a + 1 is the last one before the reset. A
+beat offered there was registered at edge a and counts as sent, and an APB
+access there completes, but its write has no effect. The stream's payload
+(``m_axis_tdata``, ``m_axis_tid``, ``m_axis_tuser`` and ``m_axis_tlast``) is
+undefined while ``m_axis_tvalid`` is low, in reset as at other times.
 
 Reset empties the descriptor queue and the line table, clears every flag and
 counter and returns every register and table to its reset value. The content

@@ -307,7 +307,7 @@ module kdb_baseband
 
 `ifndef SYNTHESIS
   a_tick_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) (sample || turn) |-> !slot_busy_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (sample || turn) |-> !slot_busy_q)
   else $error("period ticks closer than the beam replay");
 
   logic [IDX_W-1:0] prev_n_q;
@@ -321,16 +321,16 @@ module kdb_baseband
   end
 
   a_consecutive_outputs :
-  assert property (@(posedge clk) disable iff (!rst_n) sample && !tag.first |-> tag.n == prev_n_q + 1'b1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) sample && !tag.first |-> tag.n == prev_n_q + 1'b1)
   else $error("output index skipped within a line");
 
   a_decim_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       sample && tag.first |-> line.decim >= DECIM_W'(2) && line.decim <= DECIM_W'(16))
   else $error("decimation outside 2 to 16");
 
   a_first_index :
-  assert property (@(posedge clk) disable iff (!rst_n) sample && tag.first |-> tag.n == 0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) sample && tag.first |-> tag.n == 0)
   else $error("line started at a nonzero output index");
 `endif
 

@@ -198,7 +198,7 @@ module kdb_beam_sum
 `ifndef SYNTHESIS
   // Slots arrive as a run of eight
   a_slot_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       slot_i.valid && slot_i.slot != SLOT_W'(SLOTS - 1)
       |=> slot_i.valid && slot_i.slot == $past(
       slot_i.slot
@@ -206,7 +206,7 @@ module kdb_beam_sum
   else $error("slot run broken");
 
   a_slot_start :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_i.valid && !$past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) slot_i.valid && !$past(
       slot_i.valid
   ) |-> slot_i.slot == '0)
   else $error("slot run does not start at slot 0");
@@ -226,7 +226,7 @@ module kdb_beam_sum
     assign dax_b_wide = (DAX_ACC_W + 1)'(dax_b_acc[beam]) + (DAX_ACC_W + 1)'(dax_b_tree);
 
     a_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         acc_side.select[beam] && !tree_load
         |-> main_wide[MAIN_ACC_W] == main_wide[MAIN_ACC_W-1]
          && dax_a_wide[DAX_ACC_W] == dax_a_wide[DAX_ACC_W-1]

@@ -360,22 +360,22 @@ module kdb_cascade
   end
 
   a_period_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       own_i.valid |-> !sending || beat_count == BEAT_W'(BEATS - 1))
   else $error("period started while beats were still being sent");
 
   a_beat_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       output_was_valid && !cascade_o.valid |-> run_count == 4'(BEATS))
   else $error("cascade run is not %0d beats", BEATS);
 
   a_beat_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) run_count <= 4'(BEATS))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) run_count <= 4'(BEATS))
   else $error("cascade run longer than %0d beats", BEATS);
 
   // An accepted upstream beat leaves three cycles after it arrived
   a_hop_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       own_beat.slot && use_upstream
       |-> ##(HOP_STAGES - 1) cascade_o.valid && upstream_was_valid[HOP_STAGES-2]
       && upstream_was_tag[HOP_STAGES-2] == cascade_o.tag)
@@ -383,22 +383,22 @@ module kdb_cascade
 
   // A lost upstream adds zero to the end of the period and marks it
   a_drop_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       later_beat && (!upstream.valid || !use_held) |-> !use_upstream)
   else $error("upstream added after its valid dropped");
 
   a_drop_marked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       drop_now |=> judged.mark ##1 evt_o.flag[FLAG_CASCADE])
   else $error("dropped upstream left the period unmarked");
 
   a_mark_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       judged.slot && !judged.last_beat && judged.mark |=> judged.slot && judged.mark)
   else $error("mark cleared inside a period");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) cascade_o.valid |-> !$isunknown(cascade_o))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cascade_o.valid |-> !$isunknown(cascade_o))
   else $error("cascade output unknown");
 `endif
 

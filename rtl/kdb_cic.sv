@@ -272,16 +272,16 @@ module kdb_cic
 `ifndef SYNTHESIS
     // Integrators are sized for the longest line and must never wrap
     a_y1_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n) update_int[2] |-> y1_hi_sum[HI1_W] == y1_hi_sum[HI1_W-1])
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) update_int[2] |-> y1_hi_sum[HI1_W] == y1_hi_sum[HI1_W-1])
     else $error("CIC integrator 1 wrapped");
 
     a_y2_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         update_int[3] |-> y2_hi_sum[HI2_W] == y2_hi_sum[HI2_W-1])
     else $error("CIC integrator 2 wrapped");
 
     a_y3_no_wrap :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         update_int[4] |-> y3_hi_sum[HI3_W] == y3_hi_sum[HI3_W-1])
     else $error("CIC integrator 3 wrapped");
 `endif
@@ -300,15 +300,15 @@ module kdb_cic
 
 `ifndef SYNTHESIS
   a_beam_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i && valid_q[1] |-> beam_i != beam_q[1])
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_i && valid_q[1] |-> beam_i != beam_q[1])
   else $error("CIC strobes of one beam in consecutive cycles");
 
   a_first_instant :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i && first_instant_i |-> instant_i)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_i && first_instant_i |-> instant_i)
   else $error("first instant flag outside an instant");
 
   a_first_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i && first_i |-> first_instant_i || !instant_i)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_i && first_i |-> first_instant_i || !instant_i)
   else $error("line restarted without restarting the combs");
 `endif
 

@@ -383,26 +383,26 @@ module kdb_coh_weight
 
 `ifndef SYNTHESIS
   a_weight_range :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_p2 |-> weight_p2 <= WEIGHT_W'(WEIGHT_ONE))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_p2 |-> weight_p2 <= WEIGHT_W'(WEIGHT_ONE))
   else $error("coherence weight above one");
 
   a_main_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       valid_m[MAIN_STAGES] && sample_m[MAIN_STAGES] |-> rounded == SCALED_W'(signed'(SUM_W'(rounded))))
   else $error("weighted main sum out of range");
 
   a_roots_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) root_valid == bb_valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) root_valid == bb_valid)
   else $error("root pipelines out of step");
 
   // t stays within 2^17 because |S_AB| is at most sqrt(S_AA * S_BB)
   a_t_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       valid_tmul[T_STAGES] && item_tmul[T_STAGES].sample && !item_tmul[T_STAGES].zero |-> t_full == PRODUCT_W'(T_W'(t_full)))
   else $error("coherence t out of range");
 
   a_rho_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       valid_p[RHO_STAGES] && item_p[RHO_STAGES].sample && !item_p[RHO_STAGES].zero |-> (rho_product >>> 25) == (T_W + Q_W)'(rho))
   else $error("coherence rho out of range");
 `endif

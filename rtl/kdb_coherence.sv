@@ -710,7 +710,7 @@ module kdb_coherence
 
 `ifndef SYNTHESIS
   a_tick_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_i.valid |-> !(|phase[MIN_PERIOD-1:1]))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) sum_i.valid |-> !(|phase[MIN_PERIOD-1:1]))
   else $error("sum ticks closer than %0d cycles", MIN_PERIOD);
 
   a_schedule_fits :
@@ -720,19 +720,19 @@ module kdb_coherence
 
   // A line shorter than 16 samples would lose the head of its window
   a_line_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       sum_i.valid && new_segment && last_valid && !last_drop
       |-> index_count >= INDEX_W'(HALF_MAX - 1))
   else $error("line shorter than %0d samples", HALF_MAX);
 
   a_window_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       sum_i.valid && has_sample && enable_i && line_in.coh_en
       |-> line_in.coh_window >= 6'd4 && line_in.coh_window <= 6'd32 && !line_in.coh_window[0])
   else $error("coherence window %0d out of range", line_in.coh_window);
 
   a_one_result :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$past(out_valid))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) out_valid |-> !$past(out_valid))
   else $error("two weighted ticks in a row");
 `endif
 

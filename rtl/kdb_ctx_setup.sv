@@ -572,16 +572,16 @@ module kdb_ctx_setup
 
 `ifndef SYNTHESIS
   a_ctx_wr_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       ctx_wr_o.valid |-> int'(ctx_wr_o.lane) < LANES)
   else $error("context write to a lane that does not exist");
 
   a_done_with_write :
-  assert property (@(posedge clk) disable iff (!rst_n) setup_rsp_o.done |-> ctx_wr_o.valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) setup_rsp_o.done |-> ctx_wr_o.valid)
   else $error("setup done without its last context write");
 
   a_setup_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       setup_rsp_o.done |-> setup_rsp_o.cycles < 16'd700)
   else $error("setup took %0d cycles", setup_rsp_o.cycles);
 
@@ -596,12 +596,12 @@ module kdb_ctx_setup
   assign root_high_square = (ROOT_CHECK_W'(root) + 1'b1) * (ROOT_CHECK_W'(root) + 1'b1);
 
   a_root_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       valid_q[ST_ROOT] |-> root_low_square <= root_radicand && root_radicand < root_high_square)
   else $error("square root of the distance term is not exact");
 
   a_d0_rounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       valid_q[LAT] && side_q[LAT].d0 != '0 |-> e0_q >= 0)
   else $error("E0 negative with D0 above zero");
 `endif

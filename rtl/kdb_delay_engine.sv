@@ -480,21 +480,21 @@ module kdb_delay_engine
   end
 
   a_monotone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       go_9 && !first_9 && shadow_ok[slot_9] |-> pos_c >= shadow_pos[slot_9])
   else $error("read position of slot %0d went back", slot_9);
 
   a_advance :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       go_9 && !first_9 && shadow_ok[slot_9] |-> pos_c - shadow_pos[slot_9] <= 16)
   else $error("read position of slot %0d advanced more than one sample", slot_9);
 
   a_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) go_9 |-> pos_c >= lo_9 && pos_c <= hi_9)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) go_9 |-> pos_c >= lo_9 && pos_c <= hi_9)
   else $error("clamped position outside the buffer window");
 
   a_invariant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       go_7 && !hold_7.first && !limited_7 |->
       (hold_7.d == '0 ? e_7 < 0 : (e_7 >= 0 && e_7 < $signed(
       E_W'({hold_7.d, 9'b0})
@@ -502,12 +502,12 @@ module kdb_delay_engine
   else $error("delay error term out of range after an update");
 
   a_quotient :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       go_9 && !div_9.ap_fixed && !div_9.zero && !div_9.over |-> div_9.rem < REM_W'(div_9.n))
   else $error("window division left a remainder of %0d for n %0d", div_9.rem, div_9.n);
 
   a_write_not_visited :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       ctx_we_i && visit_i |-> ctx_set_i != visit_set_i)
   else $error("context write into the set in use");
 `endif

@@ -260,29 +260,29 @@ module kdb_delay_gen
 
 
   a_period_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       period_i.start |-> since_start >= 5'(MIN_PERIOD))
   else $error("period start %0d cycles after the previous one", since_start);
 
   a_output_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       period_i.start && period_i.tag.valid && !period_i.tag.drop |->
       period_i.m == LSAMPLE_W'(period_i.tag.n) + LSAMPLE_W'(holdoff_i))
   else $error("output %0d not in the period of line sample n + L", period_i.tag.n);
 
   a_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       period_i.start && period_i.tag.valid && !period_i.tag.drop && !period_i.tag.first |->
       last_ok && period_i.tag.n == last_n + 1'b1)
   else $error("output index %0d does not follow %0d", period_i.tag.n, last_n);
 
   a_first_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       period_i.start && period_i.tag.valid && period_i.tag.first |-> period_i.tag.n == '0)
   else $error("first output of a line with a nonzero index");
 
   a_slot_walk :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       slot_o.valid && slot_o.slot != SLOT_W'(SLOTS - 1) |=>
       slot_o.valid && slot_o.slot == $past(
       slot_o.slot
@@ -290,11 +290,11 @@ module kdb_delay_gen
   else $error("lane slots not consecutive");
 
   a_slot_start :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(slot_o.valid) |-> slot_o.slot == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(slot_o.valid) |-> slot_o.slot == '0)
   else $error("lane slots did not start at slot 0");
 
   a_req_with_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       req_o[0].valid |-> slot_o.valid && slot_o.tag.valid && !slot_o.tag.drop)
   else $error("request outside an output slot");
 `endif

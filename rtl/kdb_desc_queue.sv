@@ -51,11 +51,11 @@ module kdb_desc_queue #(
 
 `ifndef SYNTHESIS
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= 2'(DEPTH))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) count_q <= 2'(DEPTH))
   else $error("descriptor queue over two entries");
 
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push_i |-> count_q < 2'(DEPTH))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) push_i |-> count_q < 2'(DEPTH))
   else $error("push into a full descriptor queue");
 `endif
 

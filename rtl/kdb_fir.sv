@@ -406,16 +406,16 @@ module kdb_fir
 
 `ifndef SYNTHESIS
   a_pending_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i |-> !pend_valid_q || take_pending)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_i |-> !pend_valid_q || take_pending)
   else $error("FIR instant arrived with the pending slot full");
 
   // Only a short pass may wait, which keeps the latency of regular instants fixed
   a_regular_never_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) park |-> drop_i || last_i)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) park |-> drop_i || last_i)
   else $error("FIR regular instant had to wait for the engine");
 
   a_step_range :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_q && short_q |-> step_q == 0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy_q && short_q |-> step_q == 0)
   else $error("FIR short pass ran past its first step");
 `endif
 

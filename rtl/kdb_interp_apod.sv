@@ -404,22 +404,22 @@ module kdb_interp_apod
 `ifndef SYNTHESIS
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     a_req_in_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) req_i[lane].valid |-> slot_i.valid)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) req_i[lane].valid |-> slot_i.valid)
     else $error("request on lane %0d outside a slot", lane);
 
     a_term_in_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) rsp_o[lane].valid |-> slot_o.valid)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rsp_o[lane].valid |-> slot_o.valid)
     else $error("term on lane %0d outside a slot", lane);
 
     a_inactive_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         !g_lane[lane].side[PIPE-1].active |=> (rsp_o[lane].main == '0) && (rsp_o[lane].dax_a == '0)
         && (rsp_o[lane].dax_b == '0))
     else $error("inactive context on lane %0d gives a nonzero term", lane);
   end
 
   a_table_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(coef_hit && win_hit))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(coef_hit && win_hit))
   else $error("table request decoded twice");
 `endif
 

@@ -477,15 +477,15 @@ module kdb_line_seq
   end
 
   a_queue_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) queue_count <= 2'd2)
   else $error("descriptor queue over two");
 
   a_table_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(line_count) <= ENTRIES)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) int'(line_count) <= ENTRIES)
   else $error("line table over its entries");
 
   a_holdoff_min :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(holdoff_i) >= HOLDOFF_MIN)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) int'(holdoff_i) >= HOLDOFF_MIN)
   else $error("hold-off below the minimum depth");
 
   // Output order
@@ -500,41 +500,41 @@ module kdb_line_seq
   end
 
   a_n_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       period_o.start && period_o.tag.valid && !period_o.tag.first |->
       prev_tag_q.valid && !prev_tag_q.last && prev_tag_q.entry == period_o.tag.entry
       && period_o.tag.n == prev_tag_q.n + 1'b1)
   else $error("output index did not step by one within a line");
 
   a_one_line_out :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       period_o.start && period_o.tag.valid && period_o.tag.first && prev_tag_q.valid |->
       prev_tag_q.last)
   else $error("a line started output before the previous one finished");
 
   a_entry_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       period_o.start && period_o.tag.valid && period_o.tag.first && prev_tag_q.valid |->
       period_o.tag.entry == 3'(entry_t'(prev_tag_q.entry + 1'b1)))
   else $error("lines left the output order");
 
   a_set_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       &set_busy_q |-> set_owner_q[0] != set_owner_q[1])
   else $error("one line owns both context sets");
 
   a_set_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       has_set_q[set_owner_q[0]] && set_sel_q[set_owner_q[0]] == 1'b0 |-> set_busy_q[0])
   else $error("a line holds a free context set");
 
   a_head_behind_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       ptr_t'(alloc_ptr_q - out_ptr_q) <= line_count)
   else $error("output pointer outside the line table");
 
   a_sample_en_period :
-  assert property (@(posedge clk) disable iff (!rst_n) sample_we_o |-> period_o.start)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) sample_we_o |-> period_o.start)
   else $error("period command without a sample write");
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on SYNCASYNCNET */

@@ -282,18 +282,18 @@ module kdb_nco_mixer
 
 `ifndef SYNTHESIS
   a_mix_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       valid_q[STAGES-1] |->
       rounded[0][PROD_W:MIX_SHIFT+MIX_W-1] == {(PROD_W - MIX_SHIFT - MIX_W + 2) {rounded[0][PROD_W]}}
       && rounded[1][PROD_W:MIX_SHIFT+MIX_W-1] == {(PROD_W - MIX_SHIFT - MIX_W + 2) {rounded[1][PROD_W]}})
   else $error("mixer output exceeds its width");
 
   a_beam_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i && valid_q[1] |-> beam_i != beam_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_i && valid_q[1] |-> beam_i != beam_q)
   else $error("NCO phase of one beam updated in consecutive cycles");
 
   a_quiet_out :
-  assert property (@(posedge clk) disable iff (!rst_n) !valid_o |-> !sat_o)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !valid_o |-> !sat_o)
   else $error("saturation reported without a sample");
 `endif
 

@@ -588,32 +588,32 @@ module kdb_regs
   // Start only on a sampled released reset, because the release edge itself
   // still holds the registers in reset; a new reset may cut the access short
   a_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access_first && rst_n |=> pready || !rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) access_first && rst_n |=> pready || !rst_n)
   else $error("access did not complete after one wait state");
 
   a_ready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |=> !pready)
   else $error("pready high for two cycles");
 
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |-> psel && penable)
   else $error("pready outside an access phase");
 
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push_o |-> queue_count_i < 2'd2)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) push_o |-> queue_count_i < 2'd2)
   else $error("push into a full queue");
 
   a_push_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) push_o |-> desc_ok_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) push_o |-> desc_ok_q)
   else $error("push of an invalid descriptor");
 
   a_table_write_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       tab_req_o.valid && tab_req_o.write |-> !table_held)
   else $error("write to a table in use");
 
   a_holdoff_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       int'(holdoff_q) >= HOLDOFF_MIN && int'(holdoff_q) <= HOLDOFF_MAX)
   else $error("hold-off out of range");
   /* verilator lint_on SYNCASYNCNET */

@@ -282,7 +282,7 @@ module kdb_rsqrt #(
 
 `ifndef SYNTHESIS
   a_m_range :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_i |-> m_i[M_W-1:M_W-2] != 2'b00)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_i |-> m_i[M_W-1:M_W-2] != 2'b00)
   else $error("rsqrt input below 2^14");
 
   // The seed is close enough for the residual to fit its register
@@ -293,7 +293,7 @@ module kdb_rsqrt #(
   assign residual_top  = residual_full >>> (15 + RESIDUAL_W);
 
   a_residual_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       valid[S_SCALED-1] |-> residual_top == '0 || residual_top == '1)
   else $error("rsqrt residual out of range");
 `endif

@@ -312,23 +312,23 @@ module kdb_sample_buf
     end
 
     a_single_port :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         read_en[ch] |-> !even_we[ch] && !odd_we[ch])
     else $error("bank of channel %0d read and written in one cycle", ch);
 
     a_staging_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         sample_we_i && write_pending[ch] |-> write_go[ch])
     else $error("staging word of channel %0d overwritten before its write", ch);
 
     a_no_stale_read :
-    assert property (@(posedge clk) disable iff (!rst_n) read_en[ch] |-> stale == '0)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) read_en[ch] |-> stale == '0)
     else $error("channel %0d reads a word that is not yet written", ch);
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     a_req_in_slot :
-    assert property (@(posedge clk) disable iff (!rst_n) req_i[lane].valid |-> slot_i.valid)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) req_i[lane].valid |-> slot_i.valid)
     else $error("request on lane %0d outside a slot", lane);
   end
 `endif

@@ -83,7 +83,8 @@ test-cf-throughput:
 	@$(call cf_run,throughput,$(CF_THROUGHPUT_MODULES),)
 
 # Line and branch coverage of every top-level test and the cover points, under Verilator.
-# Every flop starts at 1, because a synchronized reset that starts at 0 never falls.
+# Every flop starts at 0, so the reset synchronizer holds the block in reset from the
+# start and no register acts on its start value.
 CF_COVER_MODULES := $(CF_TOP_MODULES),$(CF_ERROR_MODULES),$(CF_RESET_MODULES),$(CF_THROUGHPUT_MODULES)
 coverage-cf-top:
 	@rm -rf $(CF_BUILD)/cov && mkdir -p $(CF_BUILD)/cov
@@ -93,7 +94,7 @@ coverage-cf-top:
 	@$(MAKE) -s -C $(CF_BUILD)/cov/obj -j 4 -f Vtop.mk $(COVERAGE_OPT) > $(CF_BUILD)/cov/make.log 2>&1 || \
 	  (tail -n 30 $(CF_BUILD)/cov/make.log; echo "0 passed, 1 failed"; exit 1)
 	@( $(call cf_cocotb,$(CF_BUILD)/cov,$(CF_COVER_MODULES)) \
-	  ./obj/Vtop +verilator+rand+reset+1 > sim.log 2>&1 ; echo $$? > sim.rc ) ; \
+	  ./obj/Vtop +verilator+rand+reset+0 > sim.log 2>&1 ; echo $$? > sim.rc ) ; \
 	  grep -E "cf: (pass|FAIL|cover)" $(CF_BUILD)/cov/sim.log | head -n 60 ; tail -n 25 $(CF_BUILD)/cov/sim.log ; \
 	  $(VERILATOR_COVERAGE) --annotate $(CF_BUILD)/cov/annotated --annotate-min 1 \
 	  $(CF_BUILD)/cov/coverage.dat | tail -n 3 ; \

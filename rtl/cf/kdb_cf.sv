@@ -262,17 +262,17 @@ module kdb_cf
   end
 
   a_estimate_busy :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1)
       estimate_busy == (estimate_count_q != '0))
   else $error("estimator busy disagrees with the gates inside it");
 
   a_estimate_bound :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) !(&estimate_count_q))
+  assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1) !(&estimate_count_q))
   else $error("estimator count at its top");
 
   // Check the output stream holds while stalled
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) m_axis_tvalid && !m_axis_tready |=>
+  assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1) m_axis_tvalid && !m_axis_tready |=>
       m_axis_tvalid && $stable(
       {m_axis_tdata, m_axis_tid, m_axis_tuser, m_axis_tlast}
   ))

@@ -397,22 +397,22 @@ module kdb_cf_autocorr
 
 `ifndef SYNTHESIS
   a_row_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       y_i.valid |-> y_i.row_first == (rows_seen_q == '0))
   else $error("row_first out of place");
 
   a_row_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       y_i.valid && y_i.row_last |-> rows_seen_q + 1'b1 == y_i.tag.rows)
   else $error("gate with other than M rows");
 
   a_rows_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       y_i.valid |-> y_i.tag.rows >= N_W'(2) && int'(y_i.tag.rows) <= ROUNDS_MAX)
   else $error("M outside 2 to %0d", ROUNDS_MAX);
 
   a_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       y_i.valid |-> int'(y_i.tag.rows) <= CFG.lanes)
   else $error("more rows than filter lanes");
 `endif

@@ -315,38 +315,38 @@ module kdb_cf_autocorr_window
 
 `ifndef SYNTHESIS
   a_steps_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) step |=> !step)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) step |=> !step)
   else $error("window steps in consecutive cycles");
 
   a_copies_equal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       gate_take_i == {PARTS{gate_valid_i}} && gate_start_i == {PARTS{line_start}}
       && old_present_copy_q == {PARTS{old_present_q}})
   else $error("copies of the valid, line start or oldest flag differ");
 
   a_oldest_current :
-  assert property (@(posedge clk) disable iff (!rst_n) step |-> old_present_q == present_q[oldest_q]
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) step |-> old_present_q == present_q[oldest_q]
       && (!old_present_q || {old_r0_q, old_re_q, old_im_q} == {
       r0_q[oldest_q], re_q[oldest_q], im_q[oldest_q]
   }))
   else $error("oldest gate selected a cycle ahead differs from the current one");
 
   a_tail_not_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) gate_valid_i |-> tail_left_q == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) gate_valid_i |-> tail_left_q == '0)
   else $error("gate arrived before the previous line's tail left");
 
   a_window_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       line_start |-> gate_tag_i.window != '0 && int'(gate_tag_i.window) <= WINDOW_MAX)
   else $error("window outside 1 to %0d", WINDOW_MAX);
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       emit_q |-> out_count_q != '0 && out_count_q <= COUNT_W'(window_q))
   else $error("window gate count outside 1 to W");
 
   a_r0_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q |-> !sum_r0[R_W-1])
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid_q |-> !sum_r0[R_W-1])
   else $error("negative R0 window sum");
 `endif
 

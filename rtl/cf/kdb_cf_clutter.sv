@@ -194,15 +194,15 @@ module kdb_cf_clutter
 
 `ifndef SYNTHESIS
   a_read_data_timed :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_i.valid == stage[2].valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rd_rsp_i.valid == stage[2].valid)
   else $error("read data not %0d cycles after its request", MEM_READ_LATENCY);
 
   a_hold_free :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> rows_left_q <= N_W'(1))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) load |-> rows_left_q <= N_W'(1))
   else $error("holding register loaded before its rows left");
 
   a_rows_fit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       load |-> stage[4].tag.rows != '0 && int'(stage[4].tag.rows) <= LANES)
   else $error("gate with no rows or more rows than lanes");
 
@@ -218,12 +218,12 @@ module kdb_cf_clutter
   end
 
   a_page_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       page_evt_o.release_page |-> pages_held_q != '0)
   else $error("page released twice for one ensemble");
 
   a_pages_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pages_held_q <= 2'd2)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pages_held_q <= 2'd2)
   else $error("more than two ensembles between take and page release");
 `endif
 

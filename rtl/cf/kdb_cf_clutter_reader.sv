@@ -213,33 +213,33 @@ module kdb_cf_clutter_reader
 
 `ifndef SYNTHESIS
   a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) read_ctl_o.take |-> full_i.valid && !active_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) read_ctl_o.take |-> full_i.valid && !active_q)
   else $error("buffer taken while none is offered or one is being read");
 
   a_credit_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       credit_return_i && !spend |-> credits_q < CREDIT_W'(CFG.fifo_depth))
   else $error("credit returned past the output FIFO depth");
 
   a_start_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) spend |-> credits_q != '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) spend |-> credits_q != '0)
   else $error("gate started without a credit");
 
   a_gate_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) read && !round_last |=> read)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) read && !round_last |=> read)
   else $error("gate read broken off before its last beat");
 
   a_read_in_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       read |-> int'(addr_q) < CFG.capacity)
   else $error("read past the buffer capacity");
 
   a_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n) read_ctl_o.release_buffer |=> !read)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) read_ctl_o.release_buffer |=> !read)
   else $error("read after the buffer release");
 
   a_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       take |-> int'(full_i.ens.rows) <= CFG.lanes && full_i.ens.rows <= full_i.ens.rounds)
   else $error("more rows than lanes or rounds");
 `endif

@@ -104,16 +104,16 @@ module kdb_cf_ens_mem
 
 `ifndef SYNTHESIS
   a_buffer_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       !(wr_i.we && rd_i.re && wr_i.buffer == rd_i.buffer))
   else $error("writer and reader address the same buffer in one cycle");
 
   a_write_range :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_i.we |-> 32'(wr_i.addr) < CFG.capacity)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wr_i.we |-> 32'(wr_i.addr) < CFG.capacity)
   else $error("write address past the buffer");
 
   a_read_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_i.re |-> 32'(rd_i.addr) < CFG.capacity)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rd_i.re |-> 32'(rd_i.addr) < CFG.capacity)
   else $error("read address past the buffer");
 
 `endif

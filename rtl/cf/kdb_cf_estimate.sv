@@ -476,18 +476,18 @@ module kdb_cf_estimate
 
   // Gates carry a legal M, c_g and sums
   a_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       corr_i.valid |-> corr_i.tag.rows >= N_W'(ROUNDS_MIN) && corr_i.tag.rows <= N_W'(ROUNDS_MAX)
                        && corr_i.tag.rows <= N_W'(CFG.lanes))
   else $error("estimator gate with M out of range");
 
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       corr_i.valid |-> corr_i.count >= COUNT_W'(1) && corr_i.count <= COUNT_W'(WINDOW_MAX))
   else $error("estimator gate with c_g out of range");
 
   a_sums :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       corr_i.valid |-> corr_i.r0 < SUM_LIMIT && magnitude(
       corr_i.r1_re
   ) < SUM_LIMIT && magnitude(
@@ -497,16 +497,16 @@ module kdb_cf_estimate
 
   // Valid is known, and the output word keeps its reserved bits clear
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(est_o.valid))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(est_o.valid))
   else $error("estimator valid unknown");
 
   a_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) est_o.valid |-> est_o.data.reserved == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) est_o.valid |-> est_o.data.reserved == '0)
   else $error("estimator reserved bits set");
 
   // A normalized nonzero R1 has its leading one at bit 29 or 30 of x or y
   a_normalized :
-  assert property (@(posedge clk) disable iff (!rst_n) valid[NORM_STAGE] && !$past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) valid[NORM_STAGE] && !$past(
       r1_zero_3
   ) |-> (x0_4[NORM_W-1] != x0_4[NORM_W-2]) || (y0_4[NORM_W-1] != y0_4[NORM_W-2]) || x0_4[
       NORM_W-2:NORM_W-3] != {2{x0_4[NORM_W-1]}} || y0_4[NORM_W-2:NORM_W-3] != {2{y0_4[NORM_W-1]}})

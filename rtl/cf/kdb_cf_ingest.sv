@@ -599,7 +599,7 @@ module kdb_cf_ingest
 
   // Input protocol
   a_input_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid
       && $stable(
       {s_axis_tdata, s_axis_tid, s_axis_tuser, s_axis_tlast}
@@ -608,74 +608,74 @@ module kdb_cf_ingest
 
   // Input queue and ready
   a_queue_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid_q && tail_valid_q |-> !ready_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) head_valid_q && tail_valid_q |-> !ready_q)
   else $error("ready high with both input registers full");
 
   a_queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_valid_q |-> head_valid_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tail_valid_q |-> head_valid_q)
   else $error("tail register holds a beat ahead of an empty head");
 
   a_queue_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid_q && !consume
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) head_valid_q && !consume
       |=> head_valid_q && $stable(
       {head_data_q, head_tid_q, head_tuser_q, head_last_q}
   ))
   else $error("head beat changed before it was consumed");
 
   a_queue_move :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_valid_q && consume
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tail_valid_q && consume
       |=> head_valid_q && {head_data_q, head_tid_q, head_tuser_q, head_last_q} == $past(
       {tail_data_q, tail_tid_q, tail_tuser_q, tail_last_q}
   ))
   else $error("tail beat not moved to the head register");
 
   a_fill_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_q != '0 |-> !ready_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_q != '0 |-> !ready_q)
   else $error("ready high during zero fill");
 
   a_hold_head :
-  assert property (@(posedge clk) disable iff (!rst_n) holding_q |-> head_valid_q && !ready_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) holding_q |-> head_valid_q && !ready_q)
   else $error("hold-off without a waiting first beat");
 
   a_hold_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       holding_q |-> hold_count_q != '0 && hold_count_q <= hold_limit_q)
   else $error("hold-off past its bound");
 
   // Firing state
   a_fill_used :
-  assert property (@(posedge clk) disable iff (!rst_n) (fill_q & ~beam_used) == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (fill_q & ~beam_used) == '0)
   else $error("zero fill of a beam out of range");
 
   a_fill_run :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_q != '0 |-> ens_open_q && mode_q == MODE_RUN)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_q != '0 |-> ens_open_q && mode_q == MODE_RUN)
   else $error("zero fill outside an open ensemble");
 
   a_gate_range :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_q == MODE_RUN |-> line_gate[0] <= gates_q
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) mode_q == MODE_RUN |-> line_gate[0] <= gates_q
       && line_gate[1] <= gates_q && line_gate[2] <= gates_q && line_gate[3] <= gates_q)
   else $error("gate count past D");
 
   a_close_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       mode_q == MODE_RUN && ens_open_q && (started_q & beam_used) == beam_used |->
       (ended_q & beam_used) != beam_used)
   else $error("firing with every line ended not closed");
 
   a_shape_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_q != MODE_IDLE |-> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) mode_q != MODE_IDLE |-> $stable(
       {settings_i.ens.rounds, settings_i.ens.lines, settings_i.ens.beams, settings_i.ens.gates}
   ))
   else $error("ensemble shape changed while running");
 
   // Writes go only to the filling buffer
   a_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       wr_o.we |-> buf_state[wr_o.buffer] == BUF_FILLING || (buf_start_q && buf_start_buffer_q == wr_o.buffer))
   else $error("write to a buffer the ingest does not own");
 
   a_write_range :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_o.we |-> 32'(wr_o.addr) < CFG.capacity)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wr_o.we |-> 32'(wr_o.addr) < CFG.capacity)
   else $error("write address past the buffer");
 `endif
 

@@ -115,31 +115,31 @@ module kdb_cf_ingest_buffers
   assign unused_cfg = ^CFG;
 
   a_take_full :
-  assert property (@(posedge clk) disable iff (!rst_n) read_ctl_i.take |-> full_o.valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) read_ctl_i.take |-> full_o.valid)
   else $error("reader took a buffer that is not full");
 
   a_take_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       read_ctl_i.take && !read_ctl_i.release_buffer |-> state_q[!offer_q] != BUF_READING)
   else $error("reader took a second buffer while reading one");
 
   a_release_reading :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       read_ctl_i.release_buffer |-> state_q[reading_q] == BUF_READING)
   else $error("reader released a buffer it was not reading");
 
   a_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       start_i |-> state_q[start_buffer_i] == BUF_FREE && state_q[!start_buffer_i] != BUF_FILLING)
   else $error("ensemble started on a buffer that is not free, or two buffers filling");
 
   a_filling :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       (fault_i && !start_i) || complete_i || abort_i |-> state_q[filling_q] == BUF_FILLING)
   else $error("fault, completion or abort with no buffer filling");
 
   a_one_end :
-  assert property (@(posedge clk) disable iff (!rst_n) !(start_i && (complete_i || abort_i)))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(start_i && (complete_i || abort_i)))
   else $error("ensemble started and ended in one cycle");
 `endif
 

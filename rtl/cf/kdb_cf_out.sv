@@ -105,15 +105,15 @@ module kdb_cf_out
 `ifndef SYNTHESIS
   // The credits keep the FIFO from overflowing
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> fill < FILL_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) push |-> fill < FILL_W'(DEPTH))
   else $error("output FIFO written while full");
 
   a_fill_range :
-  assert property (@(posedge clk) disable iff (!rst_n) fill <= FILL_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fill <= FILL_W'(DEPTH))
   else $error("output FIFO fill out of range");
 
   a_valid_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid == (fill != '0))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axis_tvalid == (fill != '0))
   else $error("output valid disagrees with the fill");
 
   // A beat once offered stays, unchanged, until it is taken
@@ -121,20 +121,20 @@ module kdb_cf_out
   assign beat = {m_axis_tdata, m_axis_tid, m_axis_tuser, m_axis_tlast};
 
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       beat
   ))
   else $error("output beat changed before it was taken");
 
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {m_axis_tvalid, credit_return_o, delivered_o}
   ))
   else $error("output stream control unknown");
 
   a_beat_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !$isunknown(beat))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axis_tvalid |-> !$isunknown(beat))
   else $error("output beat unknown");
 
   if (DEPTH < 2) begin : g_depth_check

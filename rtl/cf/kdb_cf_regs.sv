@@ -557,7 +557,7 @@ module kdb_cf_regs
 
   // Check the requester holds the bus
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) psel && !penable |=>
       psel && penable && $stable(
       paddr
   ) && $stable(
@@ -570,7 +570,7 @@ module kdb_cf_regs
   else $error("APB setup phase not followed by its access phase");
 
   a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) psel && penable && !pready |=>
       psel && penable && $stable(
       paddr
   ) && $stable(
@@ -584,44 +584,44 @@ module kdb_cf_regs
 
   // Check the wait state
   a_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access_first |=> pready)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) access_first |=> pready)
   else $error("access did not complete after one wait state");
 
   a_ready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |=> !pready)
   else $error("pready high for two cycles");
 
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |-> psel && penable)
   else $error("pready outside an access phase");
 
   // Check the page use counts
   for (genvar p = 0; p < PAGES; p++) begin : g_use_check
     a_no_underflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         int'(use_down[p]) <= int'(use_q[p]) + int'(use_up[p]))
     else $error("page %0d released more often than claimed", p);
 
     a_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         int'(use_q[p]) + int'(use_up[p]) < (1 << USE_W))
     else $error("page %0d claimed too often", p);
   end
 
   // Check a page in use never changes
   a_page_still :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       write_coef |-> !page_busy[bus_q.decode.page] && !page_claim[bus_q.decode.page])
   else $error("coefficient write to a page in use");
 
   // Check column reads fall on a page in use
   a_read_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_req_i.valid |-> page_busy[coef_req_i.page])
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) coef_req_i.valid |-> page_busy[coef_req_i.page])
   else $error("column read of a page not in use");
 
   // Check settings hold while not idle
   a_settings_still :
-  assert property (@(posedge clk) disable iff (!rst_n) !idle |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !idle |=>
       $stable(
       {rounds_q, rows_q, lines_q, beams_q, gates_q, window_q, hold_q}
   ))
@@ -629,7 +629,7 @@ module kdb_cf_regs
 
   // Check one drop cause per beat
   a_one_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(events_i.bad_tid && events_i.no_start))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(events_i.bad_tid && events_i.no_start))
   else $error("a beat dropped for two causes");
 
   // Check counters stay at the top
@@ -640,7 +640,7 @@ module kdb_cf_regs
   end
 
   a_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(count_full) & ~count_full) == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ($past(count_full) & ~count_full) == '0)
   else $error("a counter left its top value");
 
   initial begin

@@ -76,6 +76,11 @@ class ResetEvent:
     cycle: int
     release: int
 
+    def holds(self, cycle):
+        """Whether the outputs sampled at edge cycle are the block's reset values."""
+        end = self.release + RESET_CYCLES if self.release is not None else None
+        return cycle >= self.cycle + 2 and (end is None or cycle <= end)
+
 
 class Source:
     """Input beats with a gap rule: every cycle ('full'), every second cycle
@@ -89,6 +94,12 @@ class Source:
         self.current = None
         self.stall = 0
         self.not_before = 0
+
+    def reset(self):
+        self.queue.clear()
+        self.current = None
+        self.stall = 0
+        self.not_before = 1 << 60
 
     def set_gaps(self, mode="full", probability=1.0):
         self.mode, self.probability = mode, probability
@@ -123,6 +134,7 @@ class CfEnv:
         self.resets = []
         self.outs = []
         self.ins = []
+        self.dropped = []
         self.accesses = []
         self.problems = []
         self.source = Source(self.cycle_rng)
@@ -145,7 +157,10 @@ class CfEnv:
     # Start the clock, drive idle inputs and reset
     async def start(self, reset=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        # Start the clock low, so that rst_n is already low at the first rising edge. A clock
+        # that starts high gives a rising edge at time 0, in the same step as the rst_n write,
+        # and the block's assertions fail on that race.
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
         dut.rst_n.value = 0
         dut.s_axis_tvalid.value = 0
         dut.s_axis_tdata.value = 0
@@ -157,7 +172,7 @@ class CfEnv:
         self.apb.pslverr_present = False
         self.apb.log.setLevel("WARNING")
         dut.s_apb_pprot.value = 0
-        self.resets.append(ResetEvent(0, None))
+        self.resets.append(ResetEvent(1, None))
         await Timer(1, unit="ns")
         cocotb.start_soon(self._loop())
         if reset:
@@ -171,9 +186,11 @@ class CfEnv:
     async def reset(self, cycles=4):
         """Assert rst_n for cycles, mid-traffic if there is any, and release it."""
         self.dut.rst_n.value = 0
-        self.source.queue.clear()
         await RisingEdge(self.dut.clk)
         await self.release_reset(cycles)
+
+    def in_reset(self, cycle):
+        return any(event.holds(cycle) for event in self.resets[-2:])
 
     # Per-cycle sampling and driving
     async def _loop(self):
@@ -185,34 +202,38 @@ class CfEnv:
             if cycle > self.watchdog:
                 self.problems.append(f"watchdog: cycle {cycle} reached")
                 raise RuntimeError(f"watchdog at cycle {cycle}")
+            # Track rst_n as sampled at this edge
             rst = bit(dut.rst_n)
             if rst != 1 and self.rst_previous == 1:
                 self.resets.append(ResetEvent(cycle, None))
-                self.source.queue.clear()
-                self.source.current = None
             if rst == 1 and self.rst_previous != 1:
                 self.resets[-1].release = cycle
-                self.source.not_before = cycle + RESET_CYCLES
             self.rst_previous = rst
-            held = rst != 1 or (self.resets[-1].release is not None
-                                and cycle <= self.resets[-1].release + RESET_CYCLES - 1)
+            last = self.resets[-1]
+
+            # The block acts on the inputs up to the first edge that samples rst_n low and
+            # holds its reset values from the next edge, so outputs sampled at that next edge
+            # still come from normal operation and a transfer there is lost to the reset.
+            lost = cycle == last.cycle + 1
+            held = self.in_reset(cycle)
             tready = bit(dut.s_axis_tready)
             tvalid = bit(dut.m_axis_tvalid)
             pready = bit(dut.s_apb_pready)
             if held:
                 for name, value in (("s_axis_tready", tready), ("m_axis_tvalid", tvalid),
                                     ("s_apb_pready", pready), ("irq", bit(dut.irq))):
-                    if value != 0 and rst != 1:
+                    if value != 0:
                         self.problems.append(f"cycle {cycle}: {name} is {value} in reset")
 
             # Input handshake
             accepted = False
             current = self.source.current
-            if current is not None and rst == 1:
+            if current is not None:
                 if tready == 1:
                     if held:
                         self.problems.append(f"cycle {cycle}: beat taken in reset")
-                    self.ins.append(InEvent(cycle, *current, self.source.stall))
+                    event = InEvent(cycle, *current, self.source.stall)
+                    (self.dropped if lost else self.ins).append(event)
                     self.source.current = None
                     accepted = True
                 elif tready == 0:
@@ -244,11 +265,11 @@ class CfEnv:
                                              f"m_axis_tready was low")
                     self.out_hold = seen
             elif tvalid == 0:
-                if self.out_hold is not None and rst == 1:
+                if self.out_hold is not None and not held:
                     self.problems.append(f"cycle {cycle}: m_axis_tvalid fell before the beat left")
                 self.out_hold = None
                 self.out_offer = None
-            elif rst == 1 and not held:
+            elif not held and cycle > self.resets[0].cycle + 1:
                 self.problems.append(f"cycle {cycle}: m_axis_tvalid unknown")
 
             # APB completion
@@ -265,8 +286,14 @@ class CfEnv:
             for hook in self.cycle_hooks:
                 hook(cycle)
 
+            # Stop the source with the block, as a sender in the same reset domain does
+            if lost:
+                self.source.reset()
+            if last.release is not None:
+                self.source.not_before = last.release + RESET_CYCLES
+
             # Drive the next cycle
-            valid = self.source.next_valid(cycle, accepted) and rst == 1
+            valid = self.source.next_valid(cycle, accepted)
             if valid:
                 data, tid, tuser, tlast = self.source.current
                 dut.s_axis_tdata.value = data
@@ -392,14 +419,15 @@ class CfEnv:
             items.append((event.cycle, 1, event))
         for event in self.outs:
             items.append((event.cycle, 2, event))
-        # A beat taken in the cycle before a reset takes effect in the reset's cycle and is
-        # dropped by it, so it stays in the epoch before the reset
+        # Place each reset after every transfer at the edge after the one that first samples
+        # rst_n low. A beat taken up to that first edge takes effect at the next one and is
+        # cleared there, so it stays in the epoch before the reset.
         for event in self.resets[1:]:
-            items.append((event.cycle, 0.5, event))
+            items.append((event.cycle + 1, 3, event))
         items.sort(key=lambda item: (item[0], item[1]))
 
         # Split the output handshakes by reset epoch for the timing rules
-        bounds = [event.cycle for event in self.resets[1:]] + [1 << 60]
+        bounds = [event.cycle + 2 for event in self.resets[1:]] + [1 << 60]
         epochs = [[] for _ in bounds]
         for event in self.outs:
             index = next(number for number, bound in enumerate(bounds) if event.cycle < bound)
@@ -424,7 +452,7 @@ class CfEnv:
 
         try:
             for cycle, kind, event in items:
-                if kind == 0.5:
+                if kind == 3:
                     close_epoch(False)
                     models.append(model)
                     epoch += 1
@@ -489,9 +517,9 @@ class CfEnv:
         for line in found[:3 * REPORT_LIMIT]:
             self.log.error("cf: %s", line)
         verdict = "pass" if not found else "FAIL"
-        self.log.info("cf: %s %s: %d input beats, %d output beats, %d accesses, %d problems",
-                      verdict, self.name, len(self.ins), len(self.outs), len(self.accesses),
-                      len(found))
+        self.log.info("cf: %s %s: %d input beats, %d lost to a reset, %d output beats, "
+                      "%d accesses, %d problems", verdict, self.name, len(self.ins),
+                      len(self.dropped), len(self.outs), len(self.accesses), len(found))
         assert not found, found[0]
         return self.model
 

@@ -275,7 +275,8 @@ module tb_kdb_cf_smoke;
   // Test: registers in the first cycle after reset, one ensemble of zeros
   task automatic test_one_ensemble();
     begin_test("one_ensemble");
-    @(posedge clk);
+    // Hold reset over three edges, so that it passes the synchronizer
+    repeat (3) @(posedge clk);
     #0.1 rst_n = 1'b1;
     while (!u_dut.rst_sync_n) begin
       @(negedge clk);
