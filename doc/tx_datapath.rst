@@ -33,9 +33,10 @@ Units
        playback, on-time limit), level to pulser code, output flops with
        the fault clear, ``tx_active``, backstop
    * - ``kdb_tx_fault_sync``
-     - Fault clamp wrapper: asynchronous clear from ``hv_fault`` or reset,
-       synchronous release, a catch flop that ``hv_fault`` sets so that
-       every pulse reaches the synchronized fault level
+     - Fault clamp wrapper: asynchronous clear from ``hv_fault`` or
+       ``rst_n``, synchronous release, a catch flop that ``hv_fault`` sets so
+       that every pulse reaches the synchronized fault level, with the catch
+       flop and the level synchronizer on the block reset
    * - ``kdb_tx_event_ram``
      - RAM wrapper of one event page, the 256x256 macro when built with
        ``KDB_MACROS``, flops otherwise
@@ -44,7 +45,9 @@ Units
 
 The top level ``kdb_tx`` holds the reset synchronizer, the fault clamp, the
 two page RAMs and the four units, and ORs the units' event pulses into the
-register file, as the slice does.
+register file, as the slice does. It registers the straps in flops that load
+every cycle and have no reset, so that no unit sees them change between
+clock edges.
 
 Where the tables sit
 ~~~~~~~~~~~~~~~~~~~~
@@ -104,7 +107,11 @@ ram_req_t, ram_rsp_t, elem_req_t, elem_rsp_t)``
      - in
      - logic
      - Synchronized ``hv_fault`` level
-   * - ``tx_active_i``, ``halt_in_i``, ``ready_in_i``
+   * - ``tx_active_i``
+     - in
+     - logic
+     - ``active_o`` of the fire unit, for ``STATUS``
+   * - ``halt_in_i``, ``ready_in_i``
      - in
      - logic
      - Port values for ``STATUS``
@@ -341,6 +348,11 @@ Fire unit
      - out
      - logic [63:0], logic [63:0], logic
      - Ports, from flops with the asynchronous clear
+   * - ``active_o``
+     - out
+     - logic
+     - Copy of ``tx_active`` on the unit reset, for the sequencer and
+       ``STATUS``
    * - ``evt_o``
      - out
      - ``kdb_tx_evt_t``
@@ -381,13 +393,17 @@ Clamp
   start it must cancel plus 2, so a halt decided in c clamps before T_k.
 
 Status
-  ``status_o.idle`` is high when every channel is idle and ``tx_active`` is
+  ``status_o.idle`` is high when every channel is idle and ``active_o`` is
   low, so the ports are clamped in that cycle and stay clamped until the
-  next start. ``status_o.busy_error`` pulses in c + 1 when a channel's
-  previous event still had clocks to count or play after cycle c, that is
-  at ports cycle c + 3 or later. A channel on the last clock of its
-  waveform in cycle c is not in error. Both outputs are decoded from flops
-  of the unit and are not registered themselves.
+  next start. ``active_o`` has the next value of ``tx_active`` but only the
+  unit reset, so it changes at clock edges alone. It equals ``tx_active``
+  except while ``clear_n`` holds the port low and in the cycle after the
+  release. In a fault it falls when the sequencer's clamp reaches the unit.
+  ``status_o.busy_error`` pulses in c + 1 when a channel's previous event
+  still had clocks to count or play after cycle c, that is at ports cycle
+  c + 3 or later. A channel on the last clock of its waveform in cycle c is
+  not in error. Both status outputs are decoded from flops of the unit and
+  are not registered themselves.
 
 On-time limit
   Each busy channel counts the clocks it drives at a non-clamp level in the
@@ -514,7 +530,9 @@ Reset values
 
 Every unit resets its control state. In reset ``halt_o`` is 1, and every
 other port output of the sequencer, and every event pulse, is 0. The fire
-unit's output flops are held at 0 by ``clear_n``, which is low in reset.
+unit's output flops are held at 0 by ``clear_n``, which is low in reset, and
+``active_o`` by the unit reset. The strap flops of the top level have no
+reset.
 The page RAMs and the shadow delay set hold data only and are not reset,
 and nothing reads the shadow set before a calculation has written it,
 because the sequencer starts an event only after its ``done``.

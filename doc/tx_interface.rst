@@ -14,6 +14,9 @@ sync word which event to prepare and when to start it, so that all four fire
 in the same clock cycle. The block is usable alone, with no slice, and the
 slice does not change for it.
 
+The product build has 64 elements and the layout build 16. Wherever this
+document says 64 elements, read ``CONFIG.elements``.
+
 This document specifies what you see at the ports and registers, clock by
 clock, and the arithmetic of every delay, so that you can predict every
 output bit from the register values and the tables. The top module is
@@ -34,8 +37,8 @@ Everything else sees ``rst_n`` through a two-stage synchronizer in both
 directions, so every other register and every other output changes only at
 a rising edge of ``clk``, and the clock must run for the rest of the block
 to reset. With ``rst_n`` first sampled low at edge a, the inputs sampled at
-edge a are the last that the block acts on, and every register and output
-holds its reset value from edge a + 1. With ``rst_n`` first sampled high at
+edge a are the last that the block acts on, and the block is in reset from
+edge a + 1. With ``rst_n`` first sampled high at
 edge r, the inputs sampled at edge r + 2 are the first that the block acts
 on, so the cycle that ends at edge r + 2 is the first cycle after reset. A
 low pulse of ``rst_n`` that no rising edge samples clears the pulser outputs
@@ -49,6 +52,9 @@ While the block is in reset, from edge a + 1 up to edge r + 2:
 * ``halt_out`` is high,
 * ``s_apb_pready`` is low, so no APB access completes,
 * ``sync_in``, ``ready_in`` and ``halt_in`` are ignored.
+
+An APB access that completes at edge a + 1 is the last one before the reset.
+It completes, but its write has no effect.
 
 The pulser outputs and ``tx_active`` are low from the moment ``rst_n`` falls
 and stay low until the clamp's clear is released after reset (see
@@ -235,11 +241,12 @@ every instance.
 A write of 1 to ``CTRL.run`` fails while the synchronized ``hv_fault``
 level is high (``STATUS.fault``), and while the instance is stopping
 (``STATUS.stopping``). Otherwise it sets ``CTRL.run``, and if the instance
-was idle it drops ``halt_out`` and arms the instance. On an armed or active
-instance it changes nothing. The
-element and waveform tables and ``PAGE`` are locked from then until the
-instance is idle again (``STATUS.running`` returns to 0), and a write to
-them fails.
+was idle it drops ``halt_out`` and arms the instance. The instance is armed
+from w + 2 (``STATUS.armed``, ``ready_out``), so a master sends its first
+prepare word in w + 3 at the earliest. On an armed or active instance it
+changes nothing. The element and waveform tables and ``PAGE`` are locked
+from then until the instance is idle again (``STATUS.running`` returns to
+0), and a write to them fails.
 
 Instance states
 ~~~~~~~~~~~~~~~
@@ -800,7 +807,8 @@ A halt is decided in some cycle h (see `Errors`_). In every case:
 * every element is clamped and ``tx_active`` is low from cycle h + 3, or
   from j + 2 when the instance saw ``halt_in`` high in a cycle j of h − 1
   or h (see below),
-* an event whose start would be issued in cycle h or later is not started.
+* an event whose start would be issued in cycle h or later is not started,
+* a line trigger due in cycle h + 2 or later is not sent.
 
 An active or stopping instance that sees ``halt_in`` high in cycle j halts
 in cycle j + 1 with the ``halt_in`` flag, and clamps from cycle j + 2. An
@@ -814,12 +822,13 @@ while armed or idle, and the master does not send its first prepare word
 while ``halt_in`` is high.
 
 Because ``halt_out`` is high in reset, a reset of one instance alone halts
-the other active instances. The reset instance clamps at once, and the
-others clamp 2 or 3 cycles after ``halt_out`` rises, so an event in flight is
-cut short up to 3 cycles earlier in the reset instance. No later event
-fires. A reset master also sends no further word, and a slave reset alone
-has ``ready_out`` low, so the master cannot start a new run without it.
-After the reset you reload the reset instance's tables and registers, clear
+the other active instances. The reset instance clamps at once, when
+``rst_n`` falls between edges a − 1 and a, and raises ``halt_out`` at edge
+a + 1. The others halt through ``halt_in`` and clamp from edge a + 3, so
+an event in flight is cut short 3 to 4 cycles earlier in the reset
+instance. No later event fires. A reset master also sends no further word
+from a + 1, and a slave reset alone has ``ready_out`` low, so the master
+cannot start a new run without it. After the reset you reload the reset instance's tables and registers, clear
 the flags of the others, and start again as in `Loading a run`_.
 
 Errors
@@ -888,8 +897,9 @@ Every halt clamps all outputs, lowers ``tx_active``, raises ``halt_out``,
 clears ``CTRL.run``, sets its flag, adds one to ``HALTS[cause]`` (the cause
 is the flag bit, 0 to 6) and writes ``HALT_EVENT``. ``HALT_EVENT`` names the
 failing event for ``range`` and ``overrun``, and otherwise the last event
-started in the run, or the prepared event when none has started, or index 0
-of page 0 when none was prepared. A ``CMD.abort`` while idle does nothing and
+started in the run, or, when none has started, the prepared event if the
+halt is in the cycle of its fetch (P + 2 for the first event) or later, and
+otherwise index 0 of page 0. A ``CMD.abort`` while idle does nothing and
 does not fail. A run ended by a stop is not a halt. It sets the ``stopped``
 flag and leaves ``halt_out`` low.
 
@@ -938,7 +948,9 @@ rises, and f is the first rising edge at which ``hv_fault`` is low again
   after f. It is therefore high for at least 3 cycles, and for exactly 3
   cycles when ``hv_fault`` is low at e_3.
 * A pulse that rises while the level is already high keeps it high from e_2,
-  and the level then falls no earlier than f + 2.
+  and the level then falls no earlier than f + 2. When such a pulse rises in
+  the last cycle of a level, the level falls at its e_1 and is high again
+  from its e_2.
 * While the synchronized level is high, the ``hv_fault`` flag is set in
   every cycle, so a write of 1 to clear it has no lasting effect.
 * An armed, active or stopping instance halts in the first cycle of the
@@ -950,10 +962,12 @@ rises, and f is the first rising edge at which ``hv_fault`` is low again
   later of f + 4 and e_7 when the level was low as ``hv_fault`` rose. By
   then the instance has halted, so the pulser flops load the clamp code.
 
-A pulse that ends while ``rst_n`` is low leaves no trace, and ``hv_fault``
-that is high when ``rst_n`` rises counts as a pulse that rises at that
-moment. In silicon, a pulse that rises within the setup time of e_1 can reach
-the level one edge later than these rules give.
+A pulse that ends while the block is in reset, after edge a + 1 and before
+edge r + 1, leaves no trace. ``hv_fault`` that is still high at edge r + 1
+counts as a pulse that rises just after that edge, in the first cycle after
+reset, so the level rises at r + 3. In silicon, a pulse that rises within
+the setup time of e_1 can reach the level one edge later than these rules
+give.
 
 Other instances that do not see ``hv_fault`` themselves halt through
 ``halt_in`` and clamp 2 cycles after the faulted instance's ``halt_out``

@@ -44,37 +44,33 @@ module kdb_tx
   );
 
   // Register the straps
-  // The straps are static, and a flop behind each keeps the port's input
-  // delay off the paths into the halt logic and the counters. They load
-  // while the synchronized reset is still low, so every unit sees them
-  // settled when it leaves reset.
+  // A flop behind each strap keeps the port's input delay off the paths into
+  // the halt logic and the counters. The straps are static, settled long
+  // before the block leaves reset and read by no unit before then, so these
+  // flops load every cycle and take no reset.
   logic [POSITION_W-1:0] position_q;
   logic                  sync_master_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      position_q    <= '0;
-      sync_master_q <= 1'b0;
-    end else begin
-      position_q    <= position;
-      sync_master_q <= sync_master;
-    end
+  always_ff @(posedge clk) begin
+    position_q    <= position;
+    sync_master_q <= sync_master;
   end
-
 
   // Fault clamp
   logic clear_n;
   logic fault;
 
   kdb_tx_fault_sync u_fault_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .hv_fault(hv_fault),
-      .clear_n (clear_n),
-      .fault   (fault)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n),
+      .hv_fault  (hv_fault),
+      .clear_n   (clear_n),
+      .fault     (fault)
   );
 
   // Register file, tables and event memory port
+  logic                                                   fire_active;
   kdb_tx_ctrl_t                                           ctrl;
   kdb_tx_seq_status_t                                     seq_status;
   kdb_tx_evt_t                                            seq_evt;
@@ -108,7 +104,7 @@ module kdb_tx
       .position   (position_q),
       .sync_master(sync_master_q),
       .fault_i    (fault),
-      .tx_active_i(tx_active),
+      .tx_active_i(fire_active),
       .halt_in_i  (halt_in),
       .ready_in_i (ready_in),
       .psel       (s_apb_psel),
@@ -235,6 +231,7 @@ module kdb_tx
       .tx_p      (tx_p),
       .tx_n      (tx_n),
       .tx_active (tx_active),
+      .active_o  (fire_active),
       .evt_o     (fire_evt)
   );
 
@@ -260,12 +257,12 @@ module kdb_tx
 
   // Drive only while active
   a_drive_active :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) (tx_p | tx_n) != '0 |-> tx_active)
+  assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1) (tx_p | tx_n) != '0 |-> tx_active)
   else $error("element driven outside tx_active");
 
   // Slaves never drive the sync word
   a_slave_quiet :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) !sync_master_q |-> sync_out == '0)
+  assert property (@(posedge clk) disable iff (rst_sync_n !== 1'b1) !sync_master_q |-> sync_out == '0)
   else $error("a slave drove a sync word");
 `endif
 

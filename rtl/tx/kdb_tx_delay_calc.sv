@@ -357,14 +357,14 @@ module kdb_tx_delay_calc
   end
 
   a_elem_read_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       elem_rsp_i.valid && expect_q |-> elem_rsp_i.index == $past(
       issue_index_q
   ))
   else $error("element answer with another index than the one read");
 
   a_one_element_in :
-  assert property (@(posedge clk) disable iff (!rst_n) elem_take |-> $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) elem_take |-> $past(
       elem_req_o.valid
   ) && !$past(
       req_i.valid
@@ -372,40 +372,40 @@ module kdb_tx_delay_calc
   else $error("element taken without its read");
 
   a_write_in_request :
-  assert property (@(posedge clk) disable iff (!rst_n) delay_wr_o.valid |-> in_progress)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) delay_wr_o.valid |-> in_progress)
   else $error("delay written outside a request");
 
   a_write_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       delay_wr_o.valid |-> int'(delay_wr_o.index) < ELEMENTS)
   else $error("delay written outside the element range");
 
   a_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       delay_wr_o.valid |-> !written_mask[delay_wr_o.index])
   else $error("element delay written twice in one request");
 
   a_disabled_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       delay_wr_o.valid && !delay_wr_o.enable |-> delay_wr_o.delay == '0)
   else $error("delay of an element that is not driven is not zero");
 
   a_done_all_written :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_o.done |-> &written_mask)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rsp_o.done |-> &written_mask)
   else $error("done before every element was written");
 
   a_done_budget :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       in_progress |-> since_request <= CALC_LIMIT - 2)
   else $error("delay calculation over its cycle budget");
 
   a_saturated_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       saturated_q |-> delay_wr_o.valid && delay_wr_o.enable)
   else $error("saturation event without a driven element");
 
   a_square_sum_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       !plane_q && side_q[DOT_STAGES].valid |-> dot[DOT_W-1:SQUARE_SUM_W] == '0)
   else $error("square sum outside its width");
   /* verilator lint_on SYNCASYNCNET */

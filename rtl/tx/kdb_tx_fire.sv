@@ -20,6 +20,7 @@ module kdb_tx_fire
     output logic        [ CFG.elements-1:0]               tx_p,
     output logic        [ CFG.elements-1:0]               tx_n,
     output logic                                          tx_active,
+    output logic                                          active_o,
     output evt_t                                          evt_o
 );
 
@@ -132,10 +133,26 @@ module kdb_tx_fire
     end
   end
 
+  // Copy tx_active for the sequencer and the register file
+  // The copy takes the unit reset instead of the fault clamp's clear, so it
+  // changes only at clock edges. Through a fault it stays high until the
+  // halt's clamp reaches the unit.
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= !clamp && |live;
+    end
+  end
+
+  assign active_o = active_q;
+
   // Report status and events
   always_comb begin
     status_o            = '0;
-    status_o.idle       = !(|live) && !tx_active;
+    status_o.idle       = !(|live) && !active_q;
     status_o.busy_error = start_q && |continuing;
   end
 
@@ -150,7 +167,7 @@ module kdb_tx_fire
   else $error("tx_p and tx_n high together");
 
   a_clamp_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       clamp |=> tx_p == '0 && tx_n == '0 && !tx_active)
   else $error("output driven after a clamp");
 
@@ -159,20 +176,24 @@ module kdb_tx_fire
   else $error("output driven under the fault clear");
 
   a_active_while_playing :
-  assert property (@(posedge clk) disable iff (!rst_n) |live && !clamp |=> tx_active || !clear_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) |live && !clamp |=> tx_active || !clear_n)
   else $error("tx_active low while a channel plays");
 
+  a_active_copy :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) clear_n && $past(clear_n) |-> active_q == tx_active)
+  else $error("tx_active copy apart from the port outside the fault clear");
+
   a_drive_active :
-  assert property (@(posedge clk) disable iff (!rst_n) (tx_p | tx_n) != '0 |-> tx_active)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (tx_p | tx_n) != '0 |-> tx_active)
   else $error("element driven outside tx_active");
 
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       status_o.idle |-> tx_p == '0 && tx_n == '0 && !tx_active)
   else $error("idle reported while an output is driven");
 
   a_shadow_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       delay_wr_i.valid |-> int'(delay_wr_i.index) < ELEMENTS)
   else $error("shadow write past the last element");
 `endif

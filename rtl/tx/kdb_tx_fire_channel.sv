@@ -139,27 +139,27 @@ module kdb_tx_fire_channel
 
 `ifndef SYNTHESIS
   a_code_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(drive_p_o && drive_n_o))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(drive_p_o && drive_n_o))
   else $error("channel drove both rails");
 
   a_play_level :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == STATE_PLAY |-> level_q != LEVEL_END)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) state_q == STATE_PLAY |-> level_q != LEVEL_END)
   else $error("channel plays the end code");
 
   a_idle_clamped :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == STATE_IDLE |-> level_q == LEVEL_CLAMP)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) state_q == STATE_IDLE |-> level_q == LEVEL_CLAMP)
   else $error("idle channel holds a level");
 
   a_clamp_idles :
-  assert property (@(posedge clk) disable iff (!rst_n) clamp_i |=> state_q == STATE_IDLE && !drive_p_o && !drive_n_o)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) clamp_i |=> state_q == STATE_IDLE && !drive_p_o && !drive_n_o)
   else $error("channel active after a clamp");
 
   a_fetch_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) live_o |-> int'(index_q) <= RUNS + 1)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) live_o |-> int'(index_q) <= RUNS + 1)
   else $error("run index past the table");
 
   a_exceeded_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) exceeded_q |-> !drive_p_o && !drive_n_o)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) exceeded_q |-> !drive_p_o && !drive_n_o)
   else $error("channel drove past its on-time limit");
 `endif
 

@@ -600,7 +600,7 @@ module kdb_tx_regs
 
   // Check the requester holds the bus
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) psel && !penable |=>
       psel && penable && $stable(
       paddr
   ) && $stable(
@@ -613,7 +613,7 @@ module kdb_tx_regs
   else $error("APB setup phase not followed by its access phase");
 
   a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) psel && penable && !pready |=>
       psel && penable && $stable(
       paddr
   ) && $stable(
@@ -627,46 +627,46 @@ module kdb_tx_regs
 
   // Check the wait states
   a_one_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access_first |=> pready || hold_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) access_first |=> pready || hold_q)
   else $error("access did not complete after one wait state");
 
   a_hold_one :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> !pready ##1 pready)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) hold_q |-> !pready ##1 pready)
   else $error("held access did not complete in the next cycle");
 
   a_ready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |=> !pready)
   else $error("pready high for two cycles");
 
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |-> psel && penable)
   else $error("pready outside an access phase");
 
   // Check the fetch spacing
   a_fetch_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_req_i.valid |=> !fetch_req_i.valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fetch_req_i.valid |=> !fetch_req_i.valid)
   else $error("fetches in two cycles in a row");
 
   // Check one access per RAM
   a_one_per_ram :
-  assert property (@(posedge clk) disable iff (!rst_n) (fetch_use & host_use) == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (fetch_use & host_use) == '0)
   else $error("fetch and host access on one page RAM in one cycle");
 
   // Check the page in use
   for (genvar p = 0; p < CFG.pages; p++) begin : g_page_check
     a_commit_free_page :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         ram_req_o[p].we |-> !(status_i.running && int'(status_i.page) == p))
     else $error("commit to the page in use while running");
   end
 
   // Check tables still while running
   a_table_write_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) table_req.write |-> !status_i.running)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) table_req.write |-> !status_i.running)
   else $error("table write while running");
 
   a_tables_still :
-  assert property (@(posedge clk) disable iff (!rst_n) status_i.running |=> $stable(wave_o))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) status_i.running |=> $stable(wave_o))
   else $error("waveform table changed while running");
 
   // Check counters stay at the top
@@ -679,12 +679,12 @@ module kdb_tx_regs
   end
 
   a_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(count_full) & ~count_full) == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ($past(count_full) & ~count_full) == '0)
   else $error("a counter left its top value");
 
   // Check halt causes
   a_halt_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_i.halt |-> int'(evt_i.halt_cause) < HALT_CAUSES)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) evt_i.halt |-> int'(evt_i.halt_cause) < HALT_CAUSES)
   else $error("halt cause %0d is not a halt flag", evt_i.halt_cause);
 
   initial begin

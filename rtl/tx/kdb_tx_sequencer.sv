@@ -621,17 +621,17 @@ module kdb_tx_sequencer
   assign spacing_exact = since_start_q == (PRI_W + 1)'(last_pri_q);
 
   a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       take_start && started_valid_q && sync_master |-> spacing_exact)
   else $error("event starts not exactly PRI apart");
 
   a_start_spacing_slave :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       take_start && started_valid_q && !sync_master && !spacing_exact |=> halt)
   else $error("slave start not PRI after the last one and no halt follows");
 
   a_start_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       fire_ctrl_o.start |-> word_ok_q && !halted_q && !fire_ctrl_o.clamp)
   else $error("start while halted, clamped or with the delays not ready");
 
@@ -640,33 +640,33 @@ module kdb_tx_sequencer
   assign sent_command = kdb_tx_sync_e'(sync_o[$bits(kdb_tx_sync_e)-1:0]);
 
   a_sync_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       (!sync_master || sent_command == SYNC_NONE) |-> sync_o == '0)
   else $error("sync word with no command or from a slave");
 
   a_halt_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !seen_clock_q |-> halt_o)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !seen_clock_q |-> halt_o)
   else $error("halt_out low before the first clock after reset");
 
   a_halt_follows_state :
-  assert property (@(posedge clk) disable iff (!rst_n) seen_clock_q |-> halt_o == halted_q)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) seen_clock_q |-> halt_o == halted_q)
   else $error("halt_out apart from the halted state");
 
   a_halt_clamps :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       halt ##1 !ctrl_i.run_set |-> ##1 fire_ctrl_o.clamp)
   else $error("halt without the clamp two cycles later");
 
   a_fetch_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_req_o.valid |=> !fetch_req_o.valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fetch_req_o.valid |=> !fetch_req_o.valid)
   else $error("two fetches in a row");
 
   a_ready_state :
-  assert property (@(posedge clk) disable iff (!rst_n) ready_o |-> armed || active)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ready_o |-> armed || active)
   else $error("ready_out outside armed or active");
 
   a_master_word_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) sync_master && word_present |-> word_ok_q || idle)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) sync_master && word_present |-> word_ok_q || idle)
   else $error("the master sent a word that its own state does not accept");
 
 `endif

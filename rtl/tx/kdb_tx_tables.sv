@@ -244,7 +244,7 @@ module kdb_tx_tables
 `ifndef SYNTHESIS
   // Check the request is held
   a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) req_i.write |-> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) req_i.write |-> $stable(
       req_i.wave
   ) && $stable(
       req_i.bank
@@ -285,12 +285,12 @@ module kdb_tx_tables
 
   for (genvar w = 0; w < CFG.waveforms; w++) begin : g_check
     a_length_current :
-    assert property (@(posedge clk) disable iff (!rst_n) length_q[w] == reference_length[w])
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) length_q[w] == reference_length[w])
     else $error("waveform %0d length %0d, table sums to %0d", w, length_q[w], reference_length[w]);
 
     for (genvar g = 0; g < GROUPS; g++) begin : g_group
       a_base_current :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
           group_base_q[w][g] == reference_base[w][g])
       else $error("waveform %0d group %0d base out of step", w, g);
     end

@@ -58,11 +58,12 @@ module kdb_tx_clamp_fv
   );
 
   kdb_tx_fault_sync u_fault_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .hv_fault(hv_fault),
-      .clear_n (clear_n),
-      .fault   (fault)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n),
+      .hv_fault  (hv_fault),
+      .clear_n   (clear_n),
+      .fault     (fault)
   );
 
   kdb_tx_fire #(

@@ -47,11 +47,12 @@ module tb_kdb_tx_clamp_sva;
   );
 
   kdb_tx_fault_sync u_fault_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .hv_fault(hv_fault),
-      .clear_n (clear_n),
-      .fault   (fault)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n),
+      .hv_fault  (hv_fault),
+      .clear_n   (clear_n),
+      .fault     (fault)
   );
 
   kdb_tx_fire #(

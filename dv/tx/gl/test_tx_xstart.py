@@ -12,6 +12,7 @@ READS = ("ID", "VERSION", "CONFIG", "CTRL", "STATUS", "FLAGS", "IRQ_MASK", "HALT
          "FRAME_FIRST", "FRAMES", "ON_TIME", "WAVE_LEN", "EVENTS", "FRAMES_STARTED", "SATURATED", "HALTS")
 ELEMENTS = 64
 RESET_CYCLES = 8
+HALT_FIRST_EDGE = 3
 WATCH_CYCLES = 64
 
 
@@ -20,7 +21,11 @@ def known(value):
 
 
 async def watch_reset(dut, problems):
-    """Check halt_out high and every pulser output low at each edge while rst_n is low."""
+    """Check every pulser output low at each edge while rst_n is low, and halt_out high from the third.
+
+    The pulser outputs clear at once. halt_out is set by the synchronized reset at the edge after
+    the first one that samples rst_n low, so it is sampled high from the third edge on.
+    """
     edges = 0
     while edges < RESET_CYCLES:
         await RisingEdge(dut.clk)
@@ -29,7 +34,7 @@ async def watch_reset(dut, problems):
         edges += 1
         halt, tx_p, tx_n, active = (dut.halt_out.value, dut.tx_p.value, dut.tx_n.value,
                                     dut.tx_active.value)
-        if not (known(halt) and int(halt) == 1):
+        if edges >= HALT_FIRST_EDGE and not (known(halt) and int(halt) == 1):
             problems.append(f"in reset, edge {edges}: halt_out = {halt}")
         for name, value in (("tx_p", tx_p), ("tx_n", tx_n), ("tx_active", active)):
             if not (known(value) and int(value) == 0):
@@ -101,7 +106,8 @@ async def outputs_known_from_unknown_start(dut):
     after_reset = cocotb.start_soon(watch_controls(dut, WATCH_CYCLES, problems))
     await env.start(reset_cycles=RESET_CYCLES)
     await in_reset
-    say(f"halt_out, tx_p, tx_n and tx_active checked at {RESET_CYCLES} edges in reset")
+    say(f"tx_p, tx_n and tx_active checked at {RESET_CYCLES} edges in reset, halt_out at the last "
+        f"{RESET_CYCLES - HALT_FIRST_EDGE + 1}")
     await after_reset
     say(f"{len(CONTROLS)} control outputs checked at {WATCH_CYCLES} edges after reset")
 

@@ -27,6 +27,7 @@ HALT_CLAMP = 3
 RANGE_LATENCY = 2
 HALT_IN_CLAMP = 1
 RESET_STAGES = 2
+RESET_ENTRY = 2
 VERSION_MAJOR = 1
 VERSION_MINOR = 0
 
@@ -251,6 +252,7 @@ class TxModel:
                         [("sync_out", 0), ("ready_out", 0), ("halt_out", 1), ("irq", 0)]}
         self.segments = [[] for _ in range(ELEMENTS)]
         self.active_spans = []
+        self.status_spans = []
         self.triggers = []
         self.starts = []
         self.halts = []
@@ -258,6 +260,7 @@ class TxModel:
         self.wakes = []
         self.in_reset = True
         self.clear_from = None
+        self.reset_clear_from = None
         self.halted_at = None
         self._clear_state()
 
@@ -336,32 +339,39 @@ class TxModel:
         return (int(self.running()) | int(self.state == ARMED) << 1 | delays_ready << 2
                 | self.flip_pending << 3
                 | (self.page_in_use if self.running() else self.page_reg) << 4
-                | int(self.tx_active_at(self._now)) << 5 | self.fault_sync << 6
+                | int(self.tx_active_at(self._now, self.status_spans)) << 5
+                | self.fault_sync << 6
                 | self.inputs[2] << 7 | self.inputs[1] << 8 | int(self.state == STOPPING) << 9)
 
     def _set_flag(self, name):
         self.flag_pulses |= 1 << FLAG[name]
 
     # Schedule the element channels
-    def tx_active_at(self, cycle):
-        for start, end in reversed(self.active_spans):
+    def tx_active_at(self, cycle, spans=None):
+        for start, end in reversed(self.active_spans if spans is None else spans):
             if start <= cycle < end:
                 return True
             if end <= cycle:
                 break
         return False
 
-    def _clamp_outputs(self, cycle):
-        """Cut every scheduled output at cycle: clamped from there on."""
+    def _clamp_outputs(self, cycle, ports_only=False):
+        """Cut every scheduled output at cycle: clamped from there on.
+
+        The asynchronous clear of hv_fault or rst_n clamps the ports only, and
+        STATUS.tx_active follows the flop behind the clear until a halt clamps
+        it or the block reset clears it.
+        """
         for element, segments in enumerate(self.segments):
             self.segments[element] = [(start, min(end, cycle), level)
                                       for start, end, level in segments if start < cycle]
         for when in [when for when in self.pending if when >= cycle]:
             self.pending[when] = [item for item in self.pending[when] if item[0] != "on_time"]
-        while self.active_spans and self.active_spans[-1][0] >= cycle:
-            self.active_spans.pop()
-        if self.active_spans and self.active_spans[-1][1] > cycle:
-            self.active_spans[-1] = (self.active_spans[-1][0], cycle)
+        for spans in [self.active_spans] if ports_only else [self.active_spans, self.status_spans]:
+            while spans and spans[-1][0] >= cycle:
+                spans.pop()
+            if spans and spans[-1][1] > cycle:
+                spans[-1] = (spans[-1][0], cycle)
         if self.current is not None:
             self.current.ends = [min(end, cycle) for end in self.current.ends]
 
@@ -400,14 +410,16 @@ class TxModel:
             started.ends[i] = ends
             end_active = ends if end_active is None else max(end_active, ends)
         if end_active is not None and end_active > start:
-            if self.active_spans and self.active_spans[-1][1] >= start:
-                self.active_spans[-1] = (self.active_spans[-1][0], max(end_active, self.active_spans[-1][1]))
-            else:
-                self.active_spans.append((start, end_active))
+            for spans in (self.active_spans, self.status_spans):
+                if spans and spans[-1][1] >= start:
+                    spans[-1] = (spans[-1][0], max(end_active, spans[-1][1]))
+                else:
+                    spans.append((start, end_active))
         if started.desc.trigger_enable:
             self.triggers.append((start + started.desc.trigger_offset, started.index))
-        if self.clear_from is not None:
-            self._clamp_outputs(self.clear_from)
+        for clear in (self.clear_from, self.reset_clear_from):
+            if clear is not None:
+                self._clamp_outputs(clear, ports_only=True)
 
     def _segment(self, element, start, end, level):
         segments = self.segments[element]
@@ -575,7 +587,7 @@ class TxModel:
         if event is None:
             if self.current is not None:
                 event = (self.current.page, self.current.index)
-            elif self.prepared is not None:
+            elif self.prepared is not None and cycle >= self.prepared.fetch:
                 event = (self.prepared.page, self.prepared.index)
             else:
                 event = (0, 0)
@@ -619,7 +631,7 @@ class TxModel:
         if self.fault_sync:
             self._set_flag("hv_fault")
             if self.state != IDLE:
-                self._halt(cycle, "hv_fault", clamp_delay=0)
+                self._halt(cycle, "hv_fault")
 
         # Take the pulses and decisions due now
         for item in self.pending.pop(cycle, []):
@@ -894,9 +906,16 @@ class TxModel:
             self._wake(self.decide_at)
 
     # Enter and leave reset
+    def clear_pulsers(self, cycle):
+        """rst_n falls in cycle: the pulsers and tx_active clear at once and stay clear."""
+        self.reset_clear_from = cycle
+        self._clamp_outputs(cycle, ports_only=True)
+
     def enter_reset(self, cycle):
-        """rst_n low in cycle: outputs clear at once, state resets."""
+        """First cycle in reset, RESET_ENTRY cycles after the fall: every other output resets."""
         self.in_reset = True
+        if self.reset_clear_from is not None:
+            self._clamp_outputs(self.reset_clear_from, ports_only=True)
         self._clamp_outputs(cycle)
         self._cut_triggers(cycle)
         memory = self.memory
@@ -909,6 +928,7 @@ class TxModel:
     def leave_reset(self, cycle):
         """First cycle out of reset: halt_out drops in the next one."""
         self.in_reset = False
+        self.reset_clear_from = None
         self.halted_until_run = False
         self._wake(cycle)
 
@@ -989,39 +1009,52 @@ def fault_timeline(pulses, resets=()):
     """(cycle, kind) changes of the synchronized level and the clear.
 
     A pulse (rise, fall) is high in the cycles rise to fall - 1 as sampled at
-    the rising edge that closes each one, and fall None holds it high. A reset
-    (low, high) holds rst_n low in the cycles low to high - 1, and high None
-    holds it low. rst_n gates the input and clears the catch flop, the level
-    and the release chain at once, so a pulse that ends in reset leaves no
-    trace, and one still high when rst_n rises counts from that cycle.
+    the rising edge that closes each one, and fall None holds it high. A pulse
+    (rise, rise) rises and falls within cycle rise, so no edge samples it, but
+    it still sets the catch flop. A reset (low, high) has rst_n fall in cycle
+    low and first sampled high at the edge that closes cycle high, and high
+    None holds it low. The catch flop and the synchronizer are in reset with
+    the block, from edge a + 1 to edge r + 1 (a = low + 1, r = high + 1), so a
+    pulse that ends in that time leaves no trace, and one still high at edge
+    r + 1 counts as a pulse that rises in cycle r + 1.
     """
     first = min(rise for rise, _ in pulses)
     ends = [rise if fall is None else fall for rise, fall in pulses]
     ends += [high for low, high in resets if high is not None and high >= first]
-    last = max(ends) + 8
+    last = max(ends) + 12
     catch = stage = level = 0
     past = [0, 0]
     release_hold = 0
     clear_before = 1
+    released = False
     changes = []
+
+    def hv_at_edge(cycle):
+        return any(rise <= cycle and (fall is None or cycle < fall) for rise, fall in pulses)
+
     for cycle in range(first, last):
-        if any(low <= cycle and (high is None or cycle < high) for low, high in resets):
+        # Hold the flops at zero at the edges a + 1 to r + 1, which close cycles low + 1 to high + 1
+        if any(low + RESET_ENTRY - 1 <= cycle and (high is None or cycle <= high + RESET_STAGES - 1)
+               for low, high in resets):
             if level:
-                changes.append((cycle, "fault_off"))
+                changes.append((cycle + 1, "fault_off"))
             catch = stage = level = 0
             past = [0, 0]
             release_hold = 2
             clear_before = 1
+            released = True
             continue
-        high = any(rise <= cycle and (fall is None or cycle < fall) for rise, fall in pulses)
-        clear = int(bool(high or catch or stage or level or any(past) or release_hold))
+        high = hv_at_edge(cycle)
+        rose = any(rise == cycle for rise, _ in pulses) or (released and hv_at_edge(cycle - 1))
+        released = False
+        caught = int(bool(catch or high or rose))
+        clear = int(bool(caught or stage or level or any(past) or release_hold))
         release_hold = max(release_hold - 1, 0)
         if clear_before and not clear:
             changes.append((cycle, "clear_off"))
         clear_before = clear
 
         # Clock the catch flop and the two synchronizer stages
-        caught = int(bool(catch or high))
         past = [past[1], level]
         level, stage = stage, caught
         catch = int(caught and not (not high and past[1]))
@@ -1053,13 +1086,15 @@ class TxSystem:
 
     # Drive reset and fault
     def reset(self, position, first, release):
-        """rst_n low from cycle first, release is the first cycle out of reset."""
-        self.run_until(first)
-        self.models[position].enter_reset(first)
+        """rst_n falls in cycle first and is sampled low at the edge that closes it.
 
-        # Step every instance in the reset cycle, since halt_out rises in it
-        for model in self.models:
-            model._wake(first)
+        The pulsers and tx_active clear in first, the rest of the instance
+        resets from first + RESET_ENTRY, and release is the first cycle out
+        of reset.
+        """
+        self.run_until(first)
+        self.models[position].clear_pulsers(first)
+        heapq.heappush(self.actions, (first + RESET_ENTRY, 0, "enter", position))
         heapq.heappush(self.actions, (release, 0, "leave", position))
 
         # Replan the fault input, which reset gates and clears
@@ -1068,11 +1103,13 @@ class TxSystem:
         self._plan_fault(position, first)
 
     def hv_fault(self, position, rise, fall=None):
-        """hv_fault high from cycle rise, low again from cycle fall."""
+        """hv_fault high from cycle rise, low again from cycle fall (rise for a pulse that no
+        edge samples)."""
         self.run_until(rise)
         model = self.models[position]
-        model._clamp_outputs(rise)
-        model.clear_from = rise
+        model._clamp_outputs(rise, ports_only=True)
+        if model.clear_from is None:
+            model.clear_from = rise
 
         # Replan the level and the clear of this input from every pulse so far
         self.fault_pulses.setdefault(position, []).append((rise, fall))
@@ -1083,7 +1120,7 @@ class TxSystem:
         if not pulses:
             return
         self.actions = [action for action in self.actions
-                        if not (action[3] == position and action[2] != "leave")]
+                        if not (action[3] == position and action[2] not in ("enter", "leave"))]
         heapq.heapify(self.actions)
         for cycle, kind in fault_timeline(pulses, self.resets.get(position, [])):
             if cycle >= since:
@@ -1154,7 +1191,11 @@ class TxSystem:
             when, _, kind, position = heapq.heappop(self.actions)
             model = self.models[position]
             model._wake(when)
-            if kind == "leave":
+            if kind == "enter":
+                model.enter_reset(when)
+                for other in self.models:
+                    other._wake(when)
+            elif kind == "leave":
                 model.leave_reset(cycle)
             elif kind == "fault_on":
                 model.fault_sync = 1

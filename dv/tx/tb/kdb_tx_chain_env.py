@@ -38,6 +38,15 @@ def flag_names(word):
     return [name for name, bit in km.FLAG.items() if word >> bit & 1]
 
 
+def outputs(dut, instance):
+    """tx_p, tx_n and tx_active of one instance, as they are now."""
+    mask = (1 << ELEMENTS) - 1
+    tx_p = int(dut.tx_p.value) >> (ELEMENTS * instance) & mask
+    tx_n = int(dut.tx_n.value) >> (ELEMENTS * instance) & mask
+    active = int(dut.tx_active.value) >> instance & 1
+    return tx_p, tx_n, active
+
+
 # Drive a clock that a test can stop in its low phase
 class HeldClock:
     def __init__(self, signal):
@@ -208,6 +217,7 @@ class ChainEnv:
             await self.wait(4)
             await Timer(100, unit="ps")
             self.set_reset(range(INSTANCES), 0)
+            fall = cycle_now()
             await RisingEdge(dut.clk)
         elif not self.ports:
             # Hold reset from time 0 and give it a falling edge before the first clock edge
@@ -218,6 +228,7 @@ class ChainEnv:
             self.set_reset(range(INSTANCES), 1)
             await Timer(CLOCK_PS // 4, unit="ps")
             self.set_reset(range(INSTANCES), 0)
+            fall = cycle_now()
             await Timer(CLOCK_PS - CLOCK_PS // 2 - CLOCK_PS // 4, unit="ps")
             cocotb.start_soon(self.clock.run())
             await RisingEdge(dut.clk)
@@ -228,7 +239,11 @@ class ChainEnv:
             await RisingEdge(dut.clk)
             await Timer(100, unit="ps")
             self.set_reset(range(INSTANCES), 0)
-        self.test_start = cycle_now()
+            fall = cycle_now()
+
+        # Start the test at the first cycle in reset, since until then the ports hold the earlier
+        # test's values, or X at power-up
+        self.test_start = fall + km.RESET_ENTRY
         await self.wait(reset_cycles)
         await RisingEdge(dut.clk)
         self.set_reset(range(INSTANCES), 1)
@@ -444,11 +459,8 @@ def replay_chain(logs, **options):
             if level == 0:
                 release = rst[number + 1][0] + 2 if number + 1 < len(rst) else 1 << 60
                 events.append((cycle, 0, instance, ("reset", cycle, release)))
-        fault = log.changes["hv_fault"]
-        for number, (cycle, level) in enumerate(fault):
-            if level == 1:
-                fall = fault[number + 1][0] if number + 1 < len(fault) else None
-                events.append((cycle, 1, instance, ("fault", cycle, fall)))
+        for rise, fall in log.fault_pulses():
+            events.append((rise, 1, instance, ("fault", rise, fall)))
         for access in log.accesses:
             events.append((access.setup, 2, instance, ("access", access)))
     events.sort(key=lambda item: (item[0], item[1], item[2]))
@@ -619,14 +631,15 @@ def check_fire_times(say, logs, setup, start, end, label):
     return problems
 
 
-def check_whole_aperture(say, logs, host, started, end, cut_instance=None, cut_slack=3):
+def check_whole_aperture(say, logs, host, started, end, cut_instance=None, cut_slack=4):
     """Every event fires on every driven element of all four instances, or is cut at one cycle.
 
     started: list of (T, setup, words) in start order. An element that fires
     must start at T + its specified delay; an event cut short must be cut at
     one cycle C for the whole probe, so that every element due before C has
     fired and none due at C or later has. The instance reset alone may be cut
-    up to cut_slack cycles earlier than the others.
+    up to cut_slack cycles earlier than the others: its pulsers clear as rst_n
+    falls in cycle a - 1, and the others clamp from a + 3.
     """
     problems = []
     for number, (start, setup, words) in enumerate(started):

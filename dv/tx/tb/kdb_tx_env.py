@@ -66,6 +66,7 @@ class PortLog:
     changes: dict = field(default_factory=dict)
     elements: list = field(default_factory=list)
     accesses: list = field(default_factory=list)
+    fault_edges: list = field(default_factory=list)
     last_cycle: int = -1
 
     @classmethod
@@ -84,6 +85,9 @@ class PortLog:
                 if not parts:
                     continue
                 kind, cycle = parts[0], int(parts[1])
+                if kind == "F":
+                    log.fault_edges.append((cycle, int(parts[2]), _number(parts[3], 2)))
+                    continue
                 log.last_cycle = max(log.last_cycle, cycle)
                 if kind == "P":
                     values = [_number(value, 2 if name in BINARY_FIELDS else 16)
@@ -130,6 +134,28 @@ class PortLog:
                 spans.append((cycle, end))
         return spans
 
+    def fault_pulses(self):
+        """(rise, fall) of every hv_fault pulse for the model's fault input.
+
+        A pulse sampled at an edge is taken from the sampled trace. A pulse
+        that rose and fell within one cycle, after its opening edge, is
+        (cycle, cycle).
+        """
+        pulses = []
+        trace = self.changes["hv_fault"]
+        for number, (cycle, level) in enumerate(trace):
+            if level == 1:
+                pulses.append((cycle, trace[number + 1][0] if number + 1 < len(trace) else None))
+        rise = None
+        for cycle, offset, level in self.fault_edges:
+            if level == 1:
+                rise = (cycle, offset)
+            elif level == 0 and rise is not None:
+                if rise[0] == cycle and rise[1] > 0:
+                    pulses.append((cycle, cycle))
+                rise = None
+        return sorted(pulses, key=lambda pulse: pulse[0])
+
     def words(self, name="sync_out"):
         """(cycle, word) of every nonzero one-cycle word."""
         return [(cycle, value) for cycle, value in self.changes[name] if value]
@@ -153,11 +179,8 @@ def replay(logs, **options):
             if level == 0:
                 release = rst[number + 1][0] + 2 if number + 1 < len(rst) else 1 << 60
                 events.append((cycle, 0, slot, ("reset", cycle, release)))
-        fault = log.changes["hv_fault"]
-        for number, (cycle, level) in enumerate(fault):
-            if level == 1:
-                fall = fault[number + 1][0] if number + 1 < len(fault) else None
-                events.append((cycle, 1, slot, ("fault", cycle, fall)))
+        for rise, fall in log.fault_pulses():
+            events.append((rise, 1, slot, ("fault", rise, fall)))
         for access in log.accesses:
             events.append((access.setup, 2, slot, ("access", access)))
     events.sort(key=lambda item: (item[0], item[1], item[2]))
@@ -490,8 +513,10 @@ def model_check(log, say, **options):
     options.setdefault("ready_delay", {mode: delays.get(mode, km.READY_DELAY) for mode in (0, 1)})
     system, apb_problems = replay(log, **options)
     problems += apb_problems
+    # Compare from the first cycle in reset, since the ports hold the earlier test's values
+    # (or X at power-up) until then
     resets = [cycle for cycle, level in log.trace("rst_n") if level == 0]
-    problems += compare(system.models[0], log, start=resets[0] if resets else 0)
+    problems += compare(system.models[0], log, start=resets[0] + km.RESET_ENTRY if resets else 0)
     return system, problems
 
 

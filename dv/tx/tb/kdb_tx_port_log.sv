@@ -47,6 +47,16 @@ module kdb_tx_port_log #(
   assign ports = {tx_p, tx_n, tx_active, line_trigger, line_event, sync_out, sync_in, ready_out,
                   ready_in, halt_out, halt_in, irq, rst_n, hv_fault, position, sync_master};
 
+  // Log each hv_fault change with its cycle and its time into that cycle in ps. A pulse that
+  // rises and falls between two edges is caught by the block but never sampled above.
+  always @(hv_fault) begin : log_fault
+    automatic longint time_ps = longint'($realtime * 1000.0);
+    automatic longint period_ps = longint'(CLOCK_NS * 1000.0);
+    if (fd != 0) begin
+      $fwrite(fd, "F %0d %0d %b\n", time_ps / period_ps, time_ps % period_ps, hv_fault);
+    end
+  end
+
   // Log at each rising edge the values of the cycle that it closes
   always @(posedge clk) begin : log_edge
     automatic longint cycle = longint'($realtime / CLOCK_NS) - 1;

@@ -1,16 +1,31 @@
 """Four instances, one master, on a 256-element linear probe."""
 
+from dataclasses import dataclass
+
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 import kdb_tx_model as km
 import kdb_tx_regmap as rm
-from kdb_tx_chain_env import (ELEMENTS, INSTANCES, PROBE, ChainEnv, any_drive, check_fire_times,
-                              check_whole_aperture, finish, flag_bits, flag_names, plays,
-                              read_all)
+from kdb_tx_chain_env import (ALL_FLAGS, CLOCK_PS, ELEMENTS, INSTANCES, PROBE, ChainEnv, any_drive,
+                              check_fire_times, check_whole_aperture, clear_all, expect_halt,
+                              finish, flag_bits, flag_names, outputs, plays, read_all, value_at)
 
 DEAD = (5, 70, 200)
 TIMEOUT_US = 2000
+LONG_RUNS = [1 << 10 | 1023, 2 << 10 | 1023, 1 << 10 | 1023]
+ON_TIME = 2048
+TRIGGER_AT = 650
+WATCH_BEFORE = 8
+WATCH_AFTER = 10
+WATCHED = ("line_trigger", "line_event", "sync_out", "ready_out", "halt_out", "irq")
+PULSERS = ("tx_p", "tx_n", "tx_active")
+WIDTHS = {"line_event": 8, "sync_out": 12, "tx_p": ELEMENTS, "tx_n": ELEMENTS}
+
+# Resets of one instance in the second event of a run: instance, cycles from T_1 to the cycle in
+# which rst_n falls (None for the cycle of the next start word, T_2 - 4), edges that sample it low
+RESET_CASES = ((2, TRIGGER_AT, 4), (0, TRIGGER_AT, 4), (0, None, 4), (1, TRIGGER_AT, 1))
 
 
 def frame_events(host, page=0, focus=((40.0, 0.0), (30.0, 12.0)), plane=-8.0, write_table=True):
@@ -478,3 +493,246 @@ async def chain_abort_around_a_start(dut):
     problems += aperture
     say(f"{len(started)} events started over {len(cuts)} runs")
     await finish(env, [("abort around a start", problems)])
+
+
+# Record when outputs change
+class ChangeTimes:
+    """Simulation time in ps of every change of some top-level vectors, and of every rising edge."""
+
+    def __init__(self, dut, names):
+        self.dut = dut
+        self.changes = {name: [] for name in names}
+        self.edges = set()
+        self.tasks = []
+
+    def start(self):
+        self.tasks = [cocotb.start_soon(self._edges())]
+        self.tasks += [cocotb.start_soon(self._watch(name)) for name in self.changes]
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+    async def _edges(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.edges.add(int(get_sim_time("ps")))
+
+    async def _watch(self, name):
+        signal = getattr(self.dut, name)
+        previous = str(signal.value)
+        while True:
+            await signal.value_change
+            value = str(signal.value)
+            self.changes[name].append((int(get_sim_time("ps")), previous, value))
+            previous = value
+
+    def of_instance(self, name, instance):
+        """(time, before, after) of every change of one instance's bits of a vector."""
+        width = WIDTHS.get(name, 1)
+        result = []
+        for time, before, after in self.changes[name]:
+            low = len(before) - width * (instance + 1)
+            old, new = before[low:low + width], after[low:low + width]
+            if old != new:
+                result.append((time, old, new))
+        return result
+
+
+@dataclass
+class ResetCase:
+    instance: int
+    low_edges: int
+    drives: bool
+    watch: ChangeTimes
+    fall_ps: int = 0
+    before: tuple = ()
+    after: tuple = ()
+
+    @property
+    def edge(self):
+        """Edge a, the first that samples rst_n low, which opens cycle a."""
+        return self.fall_ps // CLOCK_PS + 1
+
+
+async def reset_between_edges(env, instance, fall, low_edges, drives):
+    """Drop rst_n of one instance half a clock into cycle fall, raise it after low_edges edges."""
+    dut = env.dut
+    case = ResetCase(instance, low_edges, drives, ChangeTimes(dut, WATCHED + PULSERS))
+    await env.wait_until(fall - WATCH_BEFORE)
+    case.watch.start()
+    await env.wait_until(fall)
+    await Timer(CLOCK_PS // 2, unit="ps")
+    case.before = outputs(dut, instance)
+    case.fall_ps = int(get_sim_time("ps"))
+    env.set_reset([instance], 0)
+    await Timer(1, unit="ps")
+    case.after = outputs(dut, instance)
+
+    # Raise rst_n half a clock after the last edge that is to sample it low
+    await env.wait(low_edges)
+    await Timer(CLOCK_PS // 2, unit="ps")
+    env.set_reset([instance], 1)
+    await env.wait(WATCH_AFTER)
+    case.watch.stop()
+    return case
+
+
+async def reload_instance(env, instance):
+    """Rewrite the element and waveform tables that a reset cleared, from the host's copy."""
+    for element in range(ELEMENTS):
+        for word, value in enumerate(env.host.table[(instance, element)]):
+            await env.write(instance, rm.table_address("ELEM", element, word), value)
+    for bank, words in env.host.wave_words.items():
+        for run, word in enumerate(words):
+            await env.write(instance, rm.table_address("WAVE", run, bank=bank), word)
+
+
+def check_reset(logs, case, restart):
+    """Port timing of one reset, counted from edge a, up to the next write of CTRL.run."""
+    problems = []
+    name = f"reset of instance {case.instance} at {case.fall_ps} ps"
+    a = case.edge
+    high = a + case.low_edges
+    others = [p for p in range(INSTANCES) if p != case.instance]
+    edges = case.watch.edges
+
+    # Check that the outputs change only at rising edges
+    for signal in WATCHED:
+        for position in range(INSTANCES):
+            off = [time for time, _, _ in case.watch.of_instance(signal, position)
+                   if time not in edges]
+            if off:
+                problems.append(f"{name}: {signal} of instance {position} changes at {off[0]} ps, "
+                                f"between rising edges")
+    halt = [(time // CLOCK_PS, new)
+            for time, _, new in case.watch.of_instance("halt_out", case.instance)]
+    if halt != [(a + 1, "1"), (high + 2, "0")]:
+        problems.append(f"{name}: halt_out changes at edges {halt}, expected a rise at a + 1 = "
+                        f"{a + 1} and a fall at r + 2 = {high + 2}")
+
+    # Check the pulsers of the reset instance from the fall of rst_n
+    if case.drives and not ((case.before[0] or case.before[1]) and case.before[2]):
+        problems.append(f"{name}: the instance drove nothing before rst_n fell, the clear check "
+                        f"is void")
+    if case.after != (0, 0, 0):
+        problems.append(f"{name}: tx_p {case.after[0]:016x} tx_n {case.after[1]:016x} tx_active "
+                        f"{case.after[2]} 1 ps after rst_n fell")
+    for signal in PULSERS:
+        late = [time for time, _, new in case.watch.of_instance(signal, case.instance)
+                if time > case.fall_ps and "1" in new]
+        if late:
+            problems.append(f"{name}: {signal} of the instance high again at {late[0]} ps")
+    fired = any_drive(logs, a - 1, restart, instances=[case.instance])
+    if fired or value_at(logs[case.instance].trace("tx_active"), a - 1):
+        problems.append(f"{name}: the reset instance drives from cycle {a - 1} to the next run")
+
+    # Check the reset values of the reset instance from a + 1 to r + 1
+    log = logs[case.instance]
+    for signal, value in (("halt_out", 1), ("line_trigger", 0), ("line_event", 0), ("sync_out", 0),
+                          ("ready_out", 0), ("irq", 0)):
+        seen = {value_at(log.trace(signal), cycle) for cycle in range(a + 1, high + 2)}
+        if seen != {value}:
+            problems.append(f"{name}: {signal} takes {sorted(seen)} in cycles {a + 1} to "
+                            f"{high + 1}, expected {value}")
+    if value_at(log.trace("halt_out"), a) != 0:
+        problems.append(f"{name}: halt_out high in cycle a = {a}, before the block is in reset")
+
+    # Check the others: halt_in from a + 1, halted and clamped from a + 3
+    active = [p for p in others if value_at(logs[p].trace("tx_active"), a + 2)]
+    if case.drives and not active:
+        problems.append(f"{name}: no other instance active in cycle a + 2, the clamp check is void")
+    for position in others:
+        trace = logs[position]
+        seen = [value_at(trace.trace("halt_in"), a), value_at(trace.trace("halt_in"), a + 1),
+                value_at(trace.trace("halt_out"), a + 2), value_at(trace.trace("halt_out"), a + 3)]
+        if seen != [0, 1, 0, 1]:
+            problems.append(f"{name}: instance {position} halt_in in a and a + 1 {seen[:2]}, "
+                            f"halt_out in a + 2 and a + 3 {seen[2:]}, expected [0, 1] and [0, 1]")
+        rises = [cycle for cycle, value in trace.trace("tx_active")
+                 if value and a + 3 <= cycle < restart]
+        if value_at(trace.trace("tx_active"), a + 3) or rises:
+            problems.append(f"{name}: instance {position} tx_active high from cycle a + 3 = {a + 3}")
+    fired = any_drive(logs, a + 3, restart, instances=others)
+    if fired:
+        element = min(fired, key=fired.get)
+        problems.append(f"{name}: {len(fired)} elements of the others drive from a + 3 = {a + 3}, "
+                        f"element {element} in cycle {fired[element]}")
+    return problems
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def chain_reset_between_edges(dut):
+    """rst_n of a slave or the master falls half a clock after an edge in mid-event."""
+    env = ChainEnv(dut)
+    await env.start()
+    say = env.say
+    env.host.waveform(3, words=LONG_RUNS)
+    event = env.host.event(**PROBE, mode="plane", steer_deg=3.0, waveform=3, index=1,
+                           last_in_frame=True, dead=DEAD, trigger_us=TRIGGER_AT / 400.0)
+    await env.drain()
+    events = {(0, 1): event}
+    pri = event.fields["pri"]
+    problems = []
+    cases = []
+    halts = [0] * INSTANCES
+    for instance, offset, low_edges in RESET_CASES:
+        env.host.run(page=0, frame_first=1, frames=0, irq_mask=ALL_FLAGS, on_time=ON_TIME)
+        await env.drain()
+        word = await next_start_word(env, 2000)
+        if word is None:
+            problems.append(f"instance {instance}: no start word after the run was set")
+            break
+
+        # Reset in event 1, after event 0 has set the on_time flag and so irq
+        start = word + 4 + pri
+        fall = start + (pri - 4 if offset is None else offset)
+        case = await reset_between_edges(env, instance, fall, low_edges, offset is not None)
+        cases.append(case)
+        say(f"instance {instance}: T_1 = {start}, rst_n fell at {case.fall_ps} ps in cycle "
+            f"{case.edge - 1}, sampled low at {low_edges} edge(s) from a = {case.edge}")
+
+        # Check the halt of the others and the cleared registers of the reset instance
+        await env.wait(40)
+        halts[instance] = 0
+        for position in range(INSTANCES):
+            if position == instance:
+                continue
+            halts[position] += 1
+            problems += await expect_halt(env, position, "halt_in", halts=halts[position])
+        flags = await env.read(instance, "FLAGS")
+        ctrl = await env.read(instance, "CTRL")
+        if flags or ctrl or int(dut.halt_out.value) >> instance & 1:
+            problems.append(f"instance {instance} after its reset: FLAGS {flag_names(flags)}, CTRL "
+                            f"{ctrl}, halt_out {int(dut.halt_out.value) >> instance & 1}; expected "
+                            f"none, 0, 0")
+        await reload_instance(env, instance)
+        await clear_all(env)
+
+    # Play one clean frame after the last reload
+    env.host.run(page=0, frame_first=1, frames=1, irq_mask=ALL_FLAGS, on_time=ON_TIME)
+    await env.drain()
+    await env.wait(pri + 800)
+
+    logs = await env.port_logs()
+    end = max(log.last_cycle for log in logs)
+    runs = [a.done for a in logs[0].accesses if a.write and a.addr == rm.address("CTRL")
+            and a.data & 1 and not a.error]
+    for case in cases:
+        restart = next((done for done in runs if done > case.edge), end)
+        problems += check_reset(logs, case, restart)
+
+    # Judge each event by its fire times, or by the whole aperture when a reset cut it
+    started = plays(logs[0], env.test_start)
+    for number, (start, page, index) in enumerate(started):
+        stop = started[number + 1][0] if number + 1 < len(started) else end
+        cut = next((case.instance for case in cases if start - 8 <= case.edge - 1 < stop), None)
+        if cut is None:
+            problems += check_fire_times(say, logs, event, start, stop,
+                                         f"event {number} (page {page}, index {index})")
+        problems += check_whole_aperture(say, logs, env.host, [(start, event, None)], stop,
+                                         cut_instance=cut)
+    final = [s for s in started if cases and s[0] > cases[-1].edge + 10]
+    if len(final) != 1:
+        problems.append(f"the run after the last reload started {len(final)} events, expected 1")
+    await finish(env, [("resets between edges", problems)])

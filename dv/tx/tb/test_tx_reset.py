@@ -3,8 +3,9 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
+import kdb_tx_model as km
 import kdb_tx_regmap as rm
-from kdb_tx_env import TxEnv, cover_check, model_check, report, start_cycles
+from kdb_tx_env import TxEnv, cover_check, model_check, report, start_cycles, value_at
 from kdb_tx_host import TxHost
 
 PROBE = dict(geom="phased", pitch_mm=0.25, elements=64, c_mps=1500.0)
@@ -69,19 +70,24 @@ async def reset_mid_traffic_then_first_cycle_access(dut):
     await ClockCycles(dut.clk, 3 * 2400 + 800)
     await env.read(rm.address("EVENTS"))
 
-    # Check the reset cycle, the access and the ports
+    # Check the pulsers in the cycle rst_n fell, and the other outputs two edges later
     log = await env.port_log()
     problems = []
-    at_reset = {name: [v for c, v in log.trace(name) if c <= reset_cycle][-1]
-                for name in ("tx_active", "sync_out", "ready_out", "halt_out", "irq", "line_trigger")}
-    driving = [e for e in range(64) if [v for c, v in log.elements[e] if c <= reset_cycle][-1]]
+    entry = reset_cycle + km.RESET_ENTRY
+    driving = [e for e in range(64) if value_at(log.elements[e], reset_cycle)]
     if driving:
         problems.append(f"elements {driving[:8]} still driven in the cycle rst_n fell ({reset_cycle})")
-    expected = {"tx_active": 0, "sync_out": 0, "ready_out": 0, "halt_out": 1, "irq": 0,
-                "line_trigger": 0}
+    if value_at(log.trace("tx_active"), reset_cycle) != 0:
+        problems.append(f"tx_active is 1 in the cycle rst_n fell ({reset_cycle}), expected 0")
+    for cycle in range(reset_cycle, entry):
+        if value_at(log.trace("halt_out"), cycle) != 0:
+            problems.append(f"halt_out is 1 in cycle {cycle}, before the block is in reset "
+                            f"({entry})")
+    expected = {"sync_out": 0, "ready_out": 0, "halt_out": 1, "irq": 0, "line_trigger": 0}
     for name, value in expected.items():
-        if at_reset[name] != value:
-            problems.append(f"{name} is {at_reset[name]} in the cycle rst_n fell, expected {value}")
+        seen = value_at(log.trace(name), entry)
+        if seen != value:
+            problems.append(f"{name} is {seen} in the first cycle in reset ({entry}), expected {value}")
     before = [e for e in range(64) if [v for c, v in log.elements[e] if c <= reset_cycle - 1][-1]]
     say(f"{len(before)} elements drove in the cycle before the reset, {len(driving)} in its cycle")
     points = {"elements_driving_before_reset": len(before),
@@ -121,7 +127,8 @@ async def after_edge(dut, delay_ps=100):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def fault_pulse_ending_in_reset_and_fault_high_at_release(dut):
-    """hv_fault ends while rst_n is low, then hv_fault is already high as rst_n rises."""
+    """hv_fault ends while the block is in reset, then is still high one edge after rst_n is
+    sampled high."""
     say = dut._log.info
     env = TxEnv(dut)
     await env.start()
@@ -129,13 +136,14 @@ async def fault_pulse_ending_in_reset_and_fault_high_at_release(dut):
     flag_bit = 1 << rm.field("FLAGS", "hv_fault")["lsb"]
     problems = []
 
-    # Case 1: a pulse that rises before the reset and ends while rst_n is low
+    # Case 1: a pulse that rises just before rst_n falls and ends after edge a + 1
     await after_edge(dut)
     dut.hv_fault.value = 1
     pulse_rise = env.cycle()
-    await after_edge(dut)
+    await Timer(500, unit="ps")
     dut.rst_n.value = 0
     reset_low = env.cycle()
+    await ClockCycles(dut.clk, 2)
     await Timer(700, unit="ps")
     dut.hv_fault.value = 0
     await env.release()
@@ -146,9 +154,9 @@ async def fault_pulse_ending_in_reset_and_fault_high_at_release(dut):
     if status & fault_bit or flags & flag_bit:
         problems.append(f"a pulse that ended in reset left STATUS 0x{status:08x}, FLAGS 0x{flags:08x}")
 
-    # Case 2: hv_fault high through the reset, low again one cycle after rst_n rises
-    # The level then still runs its three cycles from the release, so a read set up
-    # in the first cycle out of reset sees it.
+    # Case 2: hv_fault high through the reset and at edge r + 1, low 1 ns later
+    # It counts as a pulse that rises in the first cycle after reset, so the level
+    # rises at r + 3, the cycle that the read below samples.
     await after_edge(dut)
     dut.rst_n.value = 0
     await after_edge(dut)
@@ -157,6 +165,7 @@ async def fault_pulse_ending_in_reset_and_fault_high_at_release(dut):
     await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     release = env.cycle()
+    await ClockCycles(dut.clk, 1)
     await after_edge(dut, 1000)
     dut.hv_fault.value = 0
     fall = env.cycle()
@@ -180,7 +189,7 @@ async def fault_pulse_ending_in_reset_and_fault_high_at_release(dut):
     flags_cleared = await env.read(rm.address("FLAGS"))
     status_low = await env.read(rm.address("STATUS"))
     if not status_high & fault_bit:
-        problems.append(f"STATUS 0x{status_high:08x} without the fault level while hv_fault is high")
+        problems.append(f"STATUS 0x{status_high:08x} without the fault level in cycle r + 3")
     if ctrl & 1:
         problems.append("CTRL.run set while the fault level was high")
     if not flags_after & flag_bit or flags_cleared & flag_bit or status_low & fault_bit:
@@ -200,7 +209,7 @@ async def fault_pulse_ending_in_reset_and_fault_high_at_release(dut):
     fault_spans = log.level_spans("hv_fault")
     reset_spans = log.level_spans("rst_n", 0)
     say(f"hv_fault high in cycles {fault_spans}, rst_n low in cycles {reset_spans}")
-    ended_in_reset = any(low <= end + 1 <= last for _, end in fault_spans for low, last in reset_spans)
+    ended_in_reset = any(low + 1 <= end <= last for _, end in fault_spans for low, last in reset_spans)
     high_at_release = any(start <= last + 1 <= end for start, end in fault_spans for _, last in reset_spans)
     points = {"fault_ending_in_reset": int(ended_in_reset),
               "fault_high_at_release": int(high_at_release),

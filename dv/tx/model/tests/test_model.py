@@ -14,6 +14,10 @@ def read(bus, name, index=0):
     return value
 
 
+def value_at(trace, cycle):
+    return [value for at, value in trace if at <= cycle][-1]
+
+
 def test_reset_values_of_every_register():
     _, _, bus, _ = single()
     for name, register in rm.REGISTERS.items():
@@ -206,7 +210,8 @@ def test_reset_keeps_event_memory_and_clears_registers():
     assert bus.write(rm.address("FRAMES"), 5)
     first = bus.cycle + 5
     system.reset(0, first, first + 7)
-    assert model.trace("halt_out")[-1] == (first, 1)
+    system.run_until(first + 3)
+    assert model.trace("halt_out")[-1] == (first + 2, 1)
     bus.idle(first + 7 - bus.cycle)
     assert model.trace("halt_out")[-1] == (first + 8, 0)
     assert bus.write(rm.address("READBACK"), rm.pack("READBACK", index=9))
@@ -221,6 +226,54 @@ def test_halt_out_drops_one_cycle_after_reset():
     system.reset(0, 0, 10)
     system.run_until(30)
     assert model.trace("halt_out") == [(0, 1), (11, 0)]
+
+
+def test_reset_of_one_slave_takes_effect_two_edges_after_the_fall():
+    system, buses, host = four()
+    host.waveform(0, "pulse", f_mhz=1.0, cycles=3)
+    host.event(geom="linear", pitch_mm=0.3, elements=256, c_mps=1540.0, mode="plane",
+               steer_deg=0.0, pri=3000, index=0, trigger_us=0.5)
+    host.run(frames=0)
+    while not system.models[0].starts:
+        system.run_until(system.cycle + 50)
+    start = system.models[0].starts[0].cycle
+    fall = start + 100
+    system.reset(2, fall, fall + 8)
+    system.run_until(fall + 40)
+    slave = system.models[2]
+
+    # Clear the pulsers at once and the rest of the slave two edges later
+    assert slave.trace("tx_active")[-1] == (fall, 0)
+    assert all(changes[-1] == (fall, 0) for changes in slave.element_changes())
+    assert (fall + 2, 1) in slave.trace("halt_out")
+    assert (fall + 2, 0) in slave.trace("ready_out")
+    assert value_at(slave.trace("halt_out"), fall + 1) == 0
+
+    # Halt the others through halt_in, which they see from fall + 2
+    for position in (0, 1, 3):
+        other = system.models[position]
+        assert other.halts == [(fall + 3, "halt_in")]
+        assert other.trace("tx_active")[-1] == (fall + 4, 0)
+        assert all(changes[-1] == (fall + 4, 0) for changes in other.element_changes())
+        assert (fall + 4, 1) in other.trace("halt_out")
+
+
+def test_reset_sampled_at_one_edge_holds_halt_out_for_two_cycles():
+    system, buses, host = four()
+    host.waveform(0, "pulse", f_mhz=1.0, cycles=3)
+    host.event(geom="linear", pitch_mm=0.3, elements=256, c_mps=1540.0, mode="plane",
+               steer_deg=0.0, pri=3000, index=0)
+    host.run(frames=0)
+    while not system.models[0].starts:
+        system.run_until(system.cycle + 50)
+    fall = system.models[0].starts[0].cycle + 100
+    system.reset(0, fall, fall + 3)
+    system.run_until(fall + 40)
+    master = system.models[0]
+    assert master.trace("halt_out")[-2:] == [(fall + 2, 1), (fall + 4, 0)]
+    assert master.trace("tx_active")[-1] == (fall, 0)
+    for position in (1, 2, 3):
+        assert system.models[position].halts == [(fall + 3, "halt_in")]
 
 
 def test_four_instances_fire_together():
@@ -313,6 +366,28 @@ def test_hv_fault_clears_at_once_and_halts_two_cycles_later():
     assert bus.write(rm.address("FLAGS"), 1 << km.FLAG["hv_fault"])
     assert read(bus, "FLAGS") >> km.FLAG["hv_fault"] & 1 == 0
     assert bus.write(rm.address("CTRL"), 1)
+
+
+def test_status_tx_active_reads_one_until_the_fault_halt_clamps():
+    for setup, active in ((None, None), (0, 1), (3, 1), (4, 0)):
+        system, model, bus, host = single()
+        host.waveform(0, "pulse", f_mhz=1.0, cycles=4)
+        host.event(**PROBE, mode="plane", steer_deg=0.0, pri=3000, index=0)
+        host.run(frames=0)
+        while not model.starts:
+            system.run_until(system.cycle + 50)
+        rise = model.starts[0].cycle + 100
+        if setup is None:
+            bus.until(rise - 3)
+            assert rm.unpack("STATUS", read(bus, "STATUS"))["tx_active"] == 1
+            continue
+
+        # Sample cycle rise + setup + 1: the halt in rise + 2 clamps from rise + 5
+        bus.until(rise)
+        system.hv_fault(0, rise, rise + 2)
+        bus.until(rise + setup)
+        assert rm.unpack("STATUS", read(bus, "STATUS"))["tx_active"] == active
+        assert model.trace("tx_active")[-1] == (rise, 0)
 
 
 def test_two_halt_causes_in_one_cycle_count_the_lowest():
@@ -469,6 +544,21 @@ def test_hv_fault_level_and_clear_follow_the_edge_rules():
         assert rm.unpack("STATUS", read(bus, "STATUS"))["fault"] == level
 
 
+def test_fault_pulse_in_the_last_cycle_of_a_level_drops_it_for_one_cycle():
+    rise = 100
+    # The level falls at the second pulse's e_1, is high from its e_2 and falls at its f + 2
+    changes = km.fault_timeline([(rise, rise + 2), (rise + 4, rise + 4)])
+    assert changes == [(rise + 2, "fault_on"), (rise + 5, "fault_off"), (rise + 6, "fault_on"),
+                       (rise + 7, "fault_off"), (rise + 9, "clear_off")]
+
+    # A pulse between edges while the level is low counts as one that ends before e_1
+    assert km.fault_timeline([(rise, rise)]) == km.fault_timeline([(rise, rise + 1)])
+
+    # One in an earlier cycle of the level keeps it high to its own f + 2
+    assert km.fault_timeline([(rise, rise + 2), (rise + 3, rise + 3)]) == [
+        (rise + 2, "fault_on"), (rise + 6, "fault_off"), (rise + 8, "clear_off")]
+
+
 def test_overlapping_runs_read_in_time_order_with_the_later_event_on_top():
     model = km.TxModel()
     model.segments[0] = [(100, 300, km.LEVEL_POS), (250, 260, km.LEVEL_NEG)]
@@ -478,15 +568,23 @@ def test_overlapping_runs_read_in_time_order_with_the_later_event_on_top():
 
 
 def test_fault_pulse_that_ends_in_reset_leaves_no_level():
-    changes = km.fault_timeline([(10, 11)], [(11, 12)])
+    # rst_n falls in cycle 10, so a = 11 and the synchronizer is held from edge 12 on
+    changes = km.fault_timeline([(10, 15)], [(10, 20)])
     assert [kind for _, kind in changes if kind == "fault_on"] == []
-    assert changes[-1] == (14, "clear_off")
+    assert [cycle for cycle, kind in changes if kind == "clear_off"] == [24]
+
+    # A pulse whose level reaches edge a shows it for that cycle only
+    assert km.fault_timeline([(9, 15)], [(10, 20)])[:2] == [(11, "fault_on"), (12, "fault_off")]
 
 
-def test_fault_high_at_release_counts_from_the_release():
+def test_fault_high_at_release_counts_from_the_first_cycle_after_reset():
+    # rst_n is first sampled high at r = 11, so a pulse still high at edge 12 rises in cycle 12
     held = km.fault_timeline([(5, 30)], [(0, 10)])
-    fresh = km.fault_timeline([(10, 30)])
+    fresh = km.fault_timeline([(12, 30)])
     assert [c for c in held if c[1] != "clear_off"] == [c for c in fresh if c[1] != "clear_off"]
-    short = km.fault_timeline([(5, 11)], [(0, 10)])
+    short = km.fault_timeline([(5, 12)], [(0, 10)])
     levels = [c for c in short if c[1] != "clear_off"]
-    assert levels == [(12, "fault_on"), (15, "fault_off")]
+    assert levels == [(14, "fault_on"), (17, "fault_off")]
+
+    # One that is low again at edge 12 leaves no trace
+    assert [c for c in km.fault_timeline([(5, 11)], [(0, 10)]) if c[1] != "clear_off"] == []

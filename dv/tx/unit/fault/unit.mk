@@ -2,12 +2,12 @@
 
 TX_FAULT_DIR := dv/tx/unit/fault
 TX_FAULT_BUILD := $(BUILD)/tx/fault
-TX_FAULT_RTL := rtl/tx/kdb_tx_fault_sync.sv
+TX_FAULT_RTL := rtl/kdb_rst_sync.sv rtl/tx/kdb_tx_fault_sync.sv
 TX_FAULT_TB := $(TX_FAULT_DIR)/tb_kdb_tx_fault_sync.sv
 
 UNIT_TESTS += test-tx-fault
 
-# Run the directed pulses in the simulator
+# Run the directed pulses and resets in the simulator
 .PHONY: test-tx-fault
 test-tx-fault:
 	@mkdir -p $(TX_FAULT_BUILD)
