@@ -40,7 +40,7 @@ def seconds(text, path):
 
 def main():
     base, design = Path(sys.argv[1]), sys.argv[2]
-    asynchronous = "--asynchronous" in sys.argv[3:]
+    clears = [argument.removeprefix("--clear=") for argument in sys.argv[3:] if argument.startswith("--clear=")]
     flow = base / "flow"
     reports = flow / "reports/asap7" / design / "base"
     logs = flow / "logs/asap7" / design / "base"
@@ -75,17 +75,17 @@ def main():
         count = value(f"{kind} violations")
         check(f"{kind} endpoints", count == 0, f"{count:.0f} violating at any corner")
 
-    # Check recovery and removal of the reset and the fault clamp's clear
-    if asynchronous:
-        for corner in CORNERS:
-            for kind in ("recovery", "removal"):
-                slack = value(f"worst {kind} slack {corner}")
-                check(f"{kind} at {corner}", slack >= 0, f"worst slack {slack:.1f} ps")
-        for source in ("reset", "fault clamp"):
-            count = value(f"asynchronous pins from {source}")
-            check(f"{source} clear timed", count > 0, f"{count:.0f} clear and preset pins")
-        count = value("asynchronous pins from other sources")
-        check("no other asynchronous source", count == 0, f"{count:.0f} clear and preset pins")
+    # Check recovery and removal of the reset and of every other named clear
+    for corner in CORNERS:
+        for kind in ("recovery", "removal"):
+            slack = value(f"worst {kind} slack {corner}")
+            check(f"{kind} at {corner}", slack >= 0, f"worst slack {slack:.1f} ps")
+    sources = ["reset"] + [source for source in clears]
+    for source in sources:
+        count = value(f"asynchronous pins from {source}")
+        check(f"{source} clear timed", count > 0, f"{count:.0f} clear and preset pins")
+    count = value("asynchronous pins from other sources")
+    check("no other asynchronous source", count == 0, f"{count:.0f} clear and preset pins")
 
     # Check the equivalence chain, one result line a step
     results = read(base / "equiv" / "results.txt").splitlines()

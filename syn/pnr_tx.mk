@@ -46,7 +46,7 @@ pnr-tx:
 	  || { tail -n 30 $(TX_PNR)/flow.log; echo "0 passed, 1 failed"; exit 1; }; \
 	echo "layout flow $$((SECONDS - start))" >> $(TX_PNR)/times.txt
 	@status=0; $(MAKE) --no-print-directory pnr-tx-equiv || status=1; \
-	echo "sign-off checks"; python3 syn/pnr_check.py $(TX_PNR) kdb_tx_layout --asynchronous | tee $(TX_PNR)/check.log \
+	echo "sign-off checks"; python3 syn/pnr_check.py $(TX_PNR) kdb_tx_layout '--clear=fault clamp' | tee $(TX_PNR)/check.log \
 	  || status=1; exit $$status
 
 # Equivalence chain of the last layout run, also on its own
