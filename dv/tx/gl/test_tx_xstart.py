@@ -102,6 +102,8 @@ async def outputs_known_from_unknown_start(dut):
         problems.append("every control output is known before reset, so the run did not start from X")
 
     # Watch the outputs in reset and after its release
+    # The clock starts low, because the cell models take no edge from an unknown level.
+    dut.clk.value = 0
     in_reset = cocotb.start_soon(watch_reset(dut, problems))
     after_reset = cocotb.start_soon(watch_controls(dut, WATCH_CYCLES, problems))
     await env.start(reset_cycles=RESET_CYCLES)
