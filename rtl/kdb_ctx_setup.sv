@@ -184,7 +184,7 @@ module kdb_ctx_setup
   assign issue_slot = issue_ctx[SLOT_W-1:0];
   assign issue_chan  = CHAN_W'((8'(issue_lane) << (SLOT_W - BEAM_SHIFT)) | 8'(issue_slot >> BEAM_SHIFT));
   assign issue_beam = BEAM_W'(issue_slot & SLOT_W'(CFG.beams - 1));
-  assign global_elem = {position, 6'(issue_chan)};
+  assign global_elem = 8'(position) * 8'(CFG.channels) + 8'(issue_chan);
 
   // Valid chain, cleared when a new request abandons the running one
   logic valid_q[1:LAT];
