@@ -26,9 +26,9 @@ sampled low at edge a, the inputs sampled at edge a are the last that the
 slice acts on, and the slice is in reset from edge a + 1. With ``rst_n``
 first sampled high at edge r, the inputs sampled at edge r + 2 are the first
 that the slice acts on, so the cycle that ends at edge r + 2 is the first
-cycle after reset. A low pulse of ``rst_n`` that
-no rising edge samples has no effect. While the slice is in reset, from edge
-a + 1 up to edge r + 2:
+cycle after reset. A low pulse of ``rst_n`` that no rising edge samples has
+no effect, and after power-up the outputs are undefined until edge a + 1.
+While the slice is in reset, from edge a + 1 up to edge r + 2:
 
 * ``s_apb_pready``, ``m_axis_tvalid``, ``cascade_out_valid`` and ``irq`` are
   low, so no APB access completes and no beat is offered,
@@ -652,9 +652,10 @@ port. When a beat does not fit, the rest of the line is dropped and every
 beam of the line that has not had its ``tlast`` beat owes one termination
 beat (``tdata`` 0, ``tuser[1]`` 1, ``tlast`` 1, ``tuser[0]`` 1 if it is the
 beam's first beat). Owed terminations are written in beam order ahead of any
-later beat as soon as there is room. A line whose first beat arrives while
-terminations are still owed is dropped whole, writes no beat and is counted
-in ``LINES_DROPPED`` (``line_drop``). A dropped line (abort or late setup)
+later beat as soon as there is room. A beat that leaves the port makes room
+for an owed termination within five cycles. A line whose first beat
+arrives while terminations are still owed is dropped whole, writes no beat
+and is counted in ``LINES_DROPPED`` (``line_drop``). A dropped line (abort or late setup)
 writes one termination beat per active beam. If those beats find
 terminations still owed, the dropped line is itself dropped whole and
 counted. If they do not fit, they become owed like any other termination,
@@ -676,4 +677,8 @@ Latency
 With ``tready`` high and the FIFO empty, the cycle count from the sample
 enable of the period that computes output n = jR + R − 1 to the beat j of
 beam 0 on the stream is fixed for a given k and R. It does not depend on the
-geometry, the beam count or the line. The measured values are in the README.
+geometry, the beam count or the line. A line's last instant whose decimation
+group holds two or more outputs, and a dropped line's termination beats
+(counted from the sample enable of the period of its turn), come with the
+same latency. A last instant whose group holds one output comes 16 − k
+cycles later when k is below 16. The measured values are in the README.

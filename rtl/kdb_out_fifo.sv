@@ -72,15 +72,17 @@ module kdb_out_fifo
     end
   end
 
+  // A dropped line's turn is stored as a marked one-instant line of zero beats,
+  // so its terminations are written like beats and owed only if they do not fit.
   always_ff @(posedge clk) begin
     if (valid_i) begin
       queue_q[queue_wr_q] <= '{
           drop: drop_i,
-          first: first_i,
-          last: last_i,
-          mark: mark_i,
+          first: first_i || drop_i,
+          last: last_i || drop_i,
+          mark: mark_i || drop_i,
           beams: beams_i,
-          data: data_i
+          data: drop_i ? '0 : data_i
       };
     end
   end
@@ -124,15 +126,15 @@ module kdb_out_fifo
   end
 
   assign head_valid     = queue_count_q != 0;
-  assign head_last_beam = head.drop || int'(beam_q) >= beams_of(head.beams) - 1;
+  assign head_last_beam = int'(beam_q) >= beams_of(head.beams) - 1;
   assign queue_pop      = head_valid && head_last_beam;
   assign new_line       = head_valid && head.first && beam_q == 0;
   assign drop_whole     = new_line ? owed_q != 0 : whole_drop_q;
   assign overflowed     = new_line ? 1'b0 : overflow_q;
   assign started        = new_line ? '0 : started_q;
-  assign turn_owes      = head_valid && head.drop && owed_q == 0;
-  assign beat_overflow  = head_valid && !head.drop && !drop_whole && !overflowed && full;
-  assign beat_write     = head_valid && !head.drop && !drop_whole && !overflowed && !full;
+  assign beat_overflow  = head_valid && !drop_whole && !overflowed && full;
+  assign beat_write     = head_valid && !drop_whole && !overflowed && !full;
+  assign turn_owes      = beat_overflow && head.drop;
 
   // Owed terminations go out lowest beam first, whenever there is room
   always_comb begin
@@ -183,7 +185,7 @@ module kdb_out_fifo
         beam_q <= beam_q + 1'b1;
       end
 
-      if (head_valid && !head.drop) begin
+      if (head_valid) begin
         whole_drop_q <= drop_whole;
         overflow_q   <= overflowed || beat_overflow;
         started_q    <= started;
@@ -194,9 +196,6 @@ module kdb_out_fifo
 
       if (owed_write) begin
         owed_q[owed_beam] <= 1'b0;
-      end else if (turn_owes) begin
-        owed_q       <= beam_mask;
-        owed_first_q <= beam_mask;
       end else if (beat_overflow) begin
         owed_q       <= head.last ? beam_mask & later_mask : beam_mask;
         owed_first_q <= ~started;
@@ -214,7 +213,7 @@ module kdb_out_fifo
       evt_o <= '0;
     end else begin
       evt_o                      <= '0;
-      evt_o.flag[FLAG_FIFO_FULL] <= beat_overflow;
+      evt_o.flag[FLAG_FIFO_FULL] <= beat_overflow && !turn_owes;
       evt_o.flag[FLAG_LINE_DROP] <= head_valid && new_line && drop_whole;
       evt_o.line_dropped         <= head_valid && new_line && drop_whole;
       evt_o.line_out             <= line_done || owed_done;
@@ -312,48 +311,61 @@ module kdb_out_fifo
 
 `ifndef SYNTHESIS
   a_tvalid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid)
   else $error("tvalid dropped before tready");
 
   a_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axis_tvalid && !m_axis_tready |=> $stable(
       {m_axis_tdata, m_axis_tid, m_axis_tuser, m_axis_tlast}
   ))
   else $error("stream payload changed while stalled");
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) count_q <= COUNT_W'(DEPTH))
   else $error("FIFO count out of range");
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_wr |-> !full)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ram_wr |-> !full)
   else $error("FIFO written while full");
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> count_q != 0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rd_en |-> count_q != 0)
   else $error("FIFO read while empty");
 
   a_prefetch_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       fill |-> pf_count_q < (PREFETCH_W + 1)'(PREFETCH) || pop)
   else $error("prefetch overflow");
 
   a_fill_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_pending_q && bypass_q))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(rd_pending_q && bypass_q))
   else $error("prefetch filled from the macro and the bypass at once");
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       valid_i |-> queue_count_q < 2'(QUEUE_DEPTH) || queue_pop)
   else $error("writer queue overflow");
 
   a_owed_only_when_dropping :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && !head.drop && owed_q != 0 |-> drop_whole || overflowed)
-  else $error("a beat was offered while terminations were owed");
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      head_valid && owed_q != 0 |-> drop_whole || overflowed)
+  else $error("a beat or a dropped line's termination was offered while terminations were owed");
+
+  a_owed_from_full :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) owed_q == 0 && !(head_valid && full) |=> owed_q == 0)
+  else $error("terminations owed although nothing met a full FIFO");
+
+  a_line_drop_owed :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) evt_o.flag[FLAG_LINE_DROP] |-> $past(owed_q != 0))
+  else $error("line dropped whole with no termination owed");
+
+  a_fifo_full_beat :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      evt_o.flag[FLAG_FIFO_FULL] |-> $past(full && head_valid && !head.drop))
+  else $error("fifo_full without a line beat that met a full FIFO");
 
   a_single_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(beat_write && owed_write))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(beat_write && owed_write))
   else $error("two FIFO writes in one cycle");
 
   // One tlast per beam per line on the stream
@@ -368,12 +380,12 @@ module kdb_out_fifo
   end
 
   a_line_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       pop |-> m_axis_tuser[0] == !open_q[m_axis_tid])
   else $error("beam line started twice or continued without a start");
 
   a_mark_on_last :
-  assert property (@(posedge clk) disable iff (!rst_n) pop && m_axis_tuser[1] |-> m_axis_tlast)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop && m_axis_tuser[1] |-> m_axis_tlast)
   else $error("mark on a beat that is not the last");
 `endif
 

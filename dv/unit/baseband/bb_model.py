@@ -151,3 +151,75 @@ def line_beats(line, coefs):
             user = (1 if j == 0 else 0) | ((mark & last) << 1)
             beats.append((beam, i_value, q_value, user, last, j))
     return beats
+
+
+# The FIFO holds 2,048 beats and the port four more ahead of it
+OUTPUT_BEATS = 2048 + 4
+
+
+class Stream:
+    """Beats written to the output FIFO, with the counters of the Output
+    stream section.
+
+    ``room`` is the count of free places, or None while the port drains faster
+    than beats arrive. Beats are (line, beam, I, Q, user, last, tick, regular).
+    """
+
+    def __init__(self):
+        self.room = None
+        self.beats = []
+        self.owed = []
+        self.owner = None
+        self.released_owed = 0
+        self.lines_out = 0
+        self.lines_marked = 0
+        self.lines_dropped = 0
+        self.overflows = 0
+
+    def _put(self, beat):
+        if self.room is not None:
+            if self.room == 0:
+                return False
+            self.room -= 1
+        self.beats.append(beat)
+        return True
+
+    def add(self, index, line, beats):
+        """Write the beats of one line in order, ``beats`` as above."""
+        if self.owed:
+            self.lines_dropped += 1
+            return
+        started = set()
+        ended = set()
+        for beat in beats:
+            beam, last = beat[1], beat[5]
+            if not self._put(beat):
+                # A dropped line's terminations that do not fit are owed, without fifo_full
+                if not line.drop:
+                    self.overflows += 1
+                self.owed = [(b, 0 if b in started else 1) for b in range(line.beams) if b not in ended]
+                self.owner = (index, beat[6])
+                return
+            started.add(beam)
+            if last:
+                ended.add(beam)
+        self.lines_out += 1
+        if line.drop or line.marked():
+            self.lines_marked += 1
+
+    def hold(self):
+        """Stop the port. The scenario holds it only while the FIFO is empty."""
+        self.room = OUTPUT_BEATS
+
+    def release(self):
+        """Start the port again: owed terminations go first, in beam order."""
+        self.room = None
+        if not self.owed:
+            return
+        index, tick = self.owner
+        for beam, first in self.owed:
+            self._put((index, beam, 0, 0, 0b10 | first, 1, tick, 0))
+            self.released_owed += 1
+        self.owed = []
+        self.lines_out += 1
+        self.lines_marked += 1

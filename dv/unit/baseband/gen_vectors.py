@@ -27,6 +27,7 @@ RESET = 3
 READY_HIGH = 0
 READY_RANDOM = 1
 READY_HOLD = 2
+READY_STIM = 3
 
 
 class Scenario:
@@ -51,6 +52,9 @@ class Scenario:
 
     def add_idle(self, periods):
         self.items.append(("idle", periods))
+
+    def set_ready(self, ready):
+        self.items.append(("ready", ready))
 
 
 def random_line(rng, depth, decim, beams, mark_rate=0.0, spike_rate=0.01):
@@ -92,9 +96,7 @@ def random_coefs(rng, peak):
 def write_scenario(root, scen):
     folder = os.path.join(root, scen.name)
     os.makedirs(folder, exist_ok=True)
-    lines_out = 0
-    lines_marked = 0
-    beats_total = 0
+    stream = model.Stream()
     model.SATURATIONS[0] = 0
     with open(os.path.join(folder, "cfg.txt"), "w") as cfg:
         cfg.write(f"{scen.ready_mode} {scen.ready_low_pct} {scen.hold[0]} {scen.hold[1]} {scen.check}\n")
@@ -106,11 +108,19 @@ def write_scenario(root, scen):
                 stim.write(f"R {bank} {tap} {scen.coefs[bank][tap] & 0xFFFF}\n")
         tick = 0
         entry = 0
-        for line_index, (kind, item) in enumerate(scen.items):
+        line_index = 0
+        for kind, item in scen.items:
             if kind == "idle":
                 for _ in range(item):
                     stim.write(f"T {scen.period} 0 0 0 0 0 0 0 0 0 0 0\n")
                     tick += 1
+                continue
+            if kind == "ready":
+                stim.write(f"Y {item}\n")
+                if item:
+                    stream.release()
+                else:
+                    stream.hold()
                 continue
             line = item
             phases = " ".join(str(p) for p in line.nco_phase)
@@ -131,21 +141,33 @@ def write_scenario(root, scen):
                     stim.write(f"X {entry}\n")
                 tick += 1
             instants = line.instants()
+            beats = []
             for beam, i_value, q_value, user, last, j in model.line_beats(line, scen.coefs[line.fir_bank]):
                 n = 0 if line.drop else instants[j]
                 regular = 0 if line.drop else int((n + 1) % line.decim == 0)
-                exp.write(
-                    f"B {line_index} {beam} {i_value & 0xFFFF} {q_value & 0xFFFF} {user} {last} "
-                    f"{first_tick + n} {regular}\n"
-                )
-                beats_total += 1
-            lines_out += 1
-            if line.drop or line.marked():
-                lines_marked += 1
+                beats.append((line_index, beam, i_value, q_value, user, last, first_tick + n, regular))
+            # The overflow scenarios check structure against every line in full
+            if scen.check == OVERFLOW:
+                stream.beats.extend(beats)
+                stream.lines_out += 1
+                stream.lines_marked += 1 if line.drop or line.marked() else 0
+            else:
+                stream.add(line_index, line, beats)
+            line_index += 1
             entry = (entry + 1) % ENTRIES
         stim.write("E\n")
-        exp.write(f"S {lines_out} {lines_marked} 0 {beats_total} {model.SATURATIONS[0]}\n")
-    print(f"scenario {scen.name}: {len(scen.items)} items, {beats_total} beats")
+        for index, beam, i_value, q_value, user, last, beat_tick, regular in stream.beats:
+            exp.write(
+                f"B {index} {beam} {i_value & 0xFFFF} {q_value & 0xFFFF} {user} {last} {beat_tick} {regular}\n"
+            )
+        exp.write(
+            f"S {stream.lines_out} {stream.lines_marked} {stream.lines_dropped} {len(stream.beats)} "
+            f"{model.SATURATIONS[0]} {stream.overflows} {stream.released_owed}\n"
+        )
+    print(
+        f"scenario {scen.name}: {len(scen.items)} items, {len(stream.beats)} beats, "
+        f"{stream.lines_dropped} lines dropped whole, {stream.overflows} overflows"
+    )
 
 
 def build(seed):
@@ -248,6 +270,78 @@ def build(seed):
         peaks = model.baseband_beam(line, 0, model.FIR_RESET)[1]
         print(f"dc R={decim}: integrator peaks {peaks[0]:#x} {peaks[1]:#x} {peaks[2]:#x}")
         scen.add_line(line)
+    scenarios.append(scen)
+
+    # Dropped lines back to back behind a line whose last instant follows the
+    # previous one by a period, so the second turn reaches the writer while the
+    # first one's terminations are still being written
+    scen = Scenario("drop_pair", period=8)
+    scen.set_bank(0, random_coefs(rng, 2048))
+    scen.add_line(random_line(rng, 265, 11, 4))
+    scen.add_line(drop_line(4))
+    scen.add_line(drop_line(4))
+    scen.add_line(random_line(rng, 300, 11, 4))
+    scen.add_line(random_line(rng, 257, 2, 4))
+    scen.add_line(drop_line(4))
+    scen.add_line(drop_line(4))
+    scen.add_line(drop_line(4))
+    scen.add_line(random_line(rng, 259, 2, 4))
+    scen.add_line(random_line(rng, 266, 5, 4))
+    scen.add_line(drop_line(4))
+    scen.add_line(drop_line(2))
+    scen.add_line(random_line(rng, 256, 3, 4))
+    scenarios.append(scen)
+
+    # Dropped lines that meet a full FIFO with tready low: 2,050 beats leave room
+    # for two of the four terminations, then 2,052 beats leave room for none.
+    # The terminations that do not fit are owed, and the lines that follow
+    # while they are owed are dropped whole.
+    scen = Scenario("drop_owed", period=8, ready_mode=READY_STIM)
+    scen.set_bank(1, random_coefs(rng, 8192))
+    scen.set_ready(0)
+    scen.add_line(random_line(rng, 16, 16, 2))
+    scen.add_line(random_line(rng, 1024, 2, 4))
+    scen.add_line(drop_line(4))
+    scen.add_line(drop_line(3))
+    scen.add_line(random_line(rng, 256, 2, 4))
+    scen.add_idle(8)
+    scen.set_ready(1)
+    scen.add_idle(4)
+    scen.add_line(random_line(rng, 300, 4, 4))
+    scen.add_idle(300)
+    scen.set_ready(0)
+    scen.add_line(random_line(rng, 1026, 2, 4))
+    scen.add_line(drop_line(4))
+    scen.add_idle(8)
+    scen.set_ready(1)
+    scen.add_idle(4)
+    scen.add_line(drop_line(4))
+    scen.add_line(random_line(rng, 260, 2, 4))
+    scenarios.append(scen)
+
+    # A real overflow with tready low, inside a regular instant and then inside
+    # a line's last instant, followed by a dropped line and a line that both
+    # find the terminations owed
+    scen = Scenario("overflow_drop", period=8, ready_mode=READY_STIM)
+    scen.set_bank(0, random_coefs(rng, 8192))
+    scen.set_ready(0)
+    scen.add_line(random_line(rng, 16, 16, 2))
+    scen.add_line(random_line(rng, 1030, 2, 4))
+    scen.add_line(drop_line(4))
+    scen.add_idle(8)
+    scen.set_ready(1)
+    scen.add_idle(4)
+    scen.add_line(random_line(rng, 280, 7, 4))
+    scen.add_idle(300)
+    scen.set_ready(0)
+    scen.add_line(random_line(rng, 16, 16, 2))
+    scen.add_line(random_line(rng, 1025, 2, 4))
+    scen.add_line(drop_line(4))
+    scen.add_line(random_line(rng, 256, 2, 4))
+    scen.add_idle(8)
+    scen.set_ready(1)
+    scen.add_idle(4)
+    scen.add_line(random_line(rng, 261, 2, 4))
     scenarios.append(scen)
     return scenarios
 

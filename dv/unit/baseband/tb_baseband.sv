@@ -8,12 +8,16 @@ module tb_baseband;
   localparam int MAX_LINES = 64;
   localparam int MAX_TICKS = 40000;
   localparam int DRAIN_CYCLES = 20000;
+  localparam int MAX_OWED = 64;
 
   // Check modes
   localparam int CHECK_EXACT = 0;
   localparam int CHECK_OVERFLOW = 1;
   localparam int CHECK_DISABLED = 2;
   localparam int CHECK_RESET = 3;
+
+  // Ready set by the stimulus
+  localparam int READY_STIM = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -69,6 +73,14 @@ module tb_baseband;
     end
   endtask
 
+  // Print every failed count of a scenario, past the limit of check
+  task automatic check_count(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("  error: %s", what);
+    end
+  endtask
+
   // Expected beats
   int exp_count;
   int exp_line[MAX_EXP];
@@ -84,6 +96,8 @@ module tb_baseband;
   int exp_lines_dropped;
   int exp_beats;
   int exp_saturations;
+  int exp_overflows;
+  int exp_released_owed;
   int line_first[MAX_LINES][MAX_BEAMS];
   int line_beats[MAX_LINES][MAX_BEAMS];
   int lines_total;
@@ -96,6 +110,7 @@ module tb_baseband;
   int check_mode;
   int tvalid_seen;
   bit stim_done;
+  bit stim_ready;
   longint tick_cycle[MAX_TICKS];
   longint scenario_start;
 
@@ -111,6 +126,16 @@ module tb_baseband;
   int latency_min;
   int latency_max;
   int latency_samples;
+
+  // Owed terminations after a release, and the beats held
+  bit released;
+  longint release_pop[MAX_OWED];
+  int release_pops;
+  int release_owed;
+  int release_paired;
+  int owed_delay_max;
+  int held;
+  int held_max;
 
   // Segment tracking for the overflow check
   int seg_line[MAX_BEAMS];
@@ -168,14 +193,16 @@ module tb_baseband;
       end else if (kind == "S") begin
         code = $fscanf(
             fd,
-            "%d %d %d %d %d",
+            "%d %d %d %d %d %d %d",
             exp_lines_out,
             exp_lines_marked,
             exp_lines_dropped,
             exp_beats,
-            exp_saturations
+            exp_saturations,
+            exp_overflows,
+            exp_released_owed
         );
-        if (code != 5) $fatal(1, "bad summary line in %s", folder);
+        if (code != 7) $fatal(1, "bad summary line in %s", folder);
       end else begin
         $fatal(1, "unknown record %s in %s/exp.txt", kind, folder);
       end
@@ -285,10 +312,18 @@ module tb_baseband;
             nco_phase: {32'(phase[3]), 32'(phase[2]), 32'(phase[1]), 32'(phase[0])},
             t_start: '0
         };
-      end else if (kind == "X") begin
-        // Scramble the entry once its line has started, to show the parameters were latched
-        code = $fscanf(fd, "%d", entry);
+      end else if (kind == "Y") begin
+        code = $fscanf(fd, "%d", value);
+        if (code != 1) $fatal(1, "bad ready record in %s", folder);
         @(posedge clk);
+        stim_ready <= 1'(value);
+        released = value != 0;
+        release_pops = 0;
+        release_paired = 0;
+      end else if (kind == "X") begin
+        // Scramble the entry right after its line's first tick, to show the parameters
+        // were latched. It takes no cycle, so the ticks keep the period of the slice.
+        code = $fscanf(fd, "%d", entry);
         line_tab[entry] <= {
           $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
         };
@@ -340,6 +375,7 @@ module tb_baseband;
     case (ready_mode)
       1: tready <= ($urandom % 100) >= ready_low_pct;
       2: tready <= !(cycle - scenario_start >= hold_from && cycle - scenario_start < hold_to);
+      READY_STIM: tready <= stim_ready;
       default: tready <= 1'b1;
     endcase
   end
@@ -353,6 +389,29 @@ module tb_baseband;
       got_fifo_full += evt.flag[FLAG_FIFO_FULL];
       got_line_drop += evt.flag[FLAG_LINE_DROP];
       got_saturate += evt.flag[FLAG_SATURATE];
+    end
+  end
+
+  // Pair the k-th owed termination written after a release with the k-th beat
+  // that left the port, which made its room
+  always @(posedge clk) begin
+    if (rst_n) begin
+      held = held + int'(u_dut.u_out_fifo.wr_en) - int'(tvalid && tready);
+      if (held > held_max) held_max = held;
+      if (released && tvalid && tready && release_pops < MAX_OWED) begin
+        release_pop[release_pops] = cycle;
+        release_pops++;
+      end
+      if (released && u_dut.u_out_fifo.owed_write) begin
+        check(release_paired < release_pops, "owed termination written before a beat left the port");
+        if (release_paired < release_pops) begin
+          if (int'(cycle - release_pop[release_paired]) > owed_delay_max) begin
+            owed_delay_max = int'(cycle - release_pop[release_paired]);
+          end
+        end
+        release_paired++;
+        release_owed++;
+      end
     end
   end
 
@@ -475,6 +534,14 @@ module tb_baseband;
     got_line_drop = 0;
     got_saturate = 0;
     latency_samples = 0;
+    stim_ready = 1'b1;
+    released = 1'b0;
+    release_pops = 0;
+    release_owed = 0;
+    release_paired = 0;
+    owed_delay_max = 0;
+    held = 0;
+    held_max = 0;
     latency_min = 0;
     latency_max = 0;
     seg_truncated = 0;
@@ -571,14 +638,29 @@ module tb_baseband;
       // Stages may saturate in one cycle and share an event, so only presence is compared
       check((got_saturate > 0) == (exp_saturations > 0), $sformatf(
             "%0d saturation events, the model clipped %0d values", got_saturate, exp_saturations));
-      check(got_count == exp_count, $sformatf(
+      check_count(got_count == exp_count, $sformatf(
             "%0d beats received, %0d expected", got_count, exp_count));
-      check(got_out == exp_lines_out, $sformatf("line_out %0d, expected %0d", got_out, exp_lines_out
+      check_count(got_out == exp_lines_out, $sformatf("line_out %0d, expected %0d", got_out, exp_lines_out
             ));
-      check(got_marked == exp_lines_marked, $sformatf(
+      check_count(got_marked == exp_lines_marked, $sformatf(
             "line_marked %0d, expected %0d", got_marked, exp_lines_marked));
-      check(got_dropped == 0 && got_fifo_full == 0 && got_line_drop == 0,
-            "overflow events in a scenario that must not overflow");
+      check_count(got_dropped == exp_lines_dropped, $sformatf(
+            "line_dropped %0d, expected %0d", got_dropped, exp_lines_dropped));
+      check_count((got_line_drop > 0) == (exp_lines_dropped > 0), $sformatf(
+            "line_drop set %0d times, expected %0s", got_line_drop,
+            exp_lines_dropped > 0 ? "set" : "clear"));
+      check_count((got_fifo_full > 0) == (exp_overflows > 0), $sformatf(
+            "fifo_full set %0d times, expected %0s", got_fifo_full,
+            exp_overflows > 0 ? "set" : "clear"));
+      if (ready_mode == READY_STIM) begin
+        check_count(release_owed == exp_released_owed, $sformatf(
+              "%0d owed terminations written after the releases, expected %0d", release_owed,
+              exp_released_owed));
+        $display("scenario %s: %0d lines dropped whole, %0d owed terminations after the releases",
+                 name, got_dropped, release_owed);
+        $display("scenario %s: held at most %0d beats, owed termination written at most %0d cycles after the beat that made room left the port",
+                 name, held_max, owed_delay_max);
+      end
       if (ready_mode == 0) begin
         check(latency_samples > 0 && latency_min == latency_max, $sformatf(
               "latency not fixed: %0d to %0d cycles", latency_min, latency_max));

@@ -2,7 +2,7 @@
 
 RTL_PKG ?= rtl/kdb_pkg.sv
 
-BASEBAND_BUILD := build/baseband
+BASEBAND_BUILD := $(BUILD)/baseband
 BASEBAND_RTL := $(RTL_PKG) \
 	rtl/kdb_ram_sp.sv \
 	rtl/kdb_sine_rom.sv \
