@@ -26,7 +26,8 @@ With ``rst_n`` first sampled low at edge a, the inputs sampled at edge a are
 the last that the block acts on, and the block is in reset from edge a + 1. With ``rst_n`` first sampled high at edge r,
 the inputs sampled at edge r + 2 are the first that the block acts on, so
 the cycle that ends at edge r + 2 is the first cycle after reset. A low
-pulse of ``rst_n`` that no rising edge samples has no effect.
+pulse of ``rst_n`` that no rising edge samples has no effect, and after
+power-up the outputs are undefined until edge a + 1.
 
 While the block is in reset, from edge a + 1 up to edge r + 2,
 ``s_axis_tready``, ``m_axis_tvalid``, ``s_apb_pready`` and ``irq`` are low,

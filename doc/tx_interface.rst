@@ -42,7 +42,8 @@ edge a + 1. With ``rst_n`` first sampled high at
 edge r, the inputs sampled at edge r + 2 are the first that the block acts
 on, so the cycle that ends at edge r + 2 is the first cycle after reset. A
 low pulse of ``rst_n`` that no rising edge samples clears the pulser outputs
-and ``tx_active`` and has no other effect.
+and ``tx_active`` until the clamp's clear is released and has no other
+effect. After power-up the other outputs are undefined until edge a + 1.
 
 While the block is in reset, from edge a + 1 up to edge r + 2:
 

@@ -78,6 +78,9 @@ SliceModel(channels=64, beams=4, position=0, terminal=True)
       the leading beats that an upstream sent (None for all of them).
     * HOLDOFF writes whose field value is outside 256 to 1,014 fail.
       Addresses with bits 1:0 nonzero are unmapped.
+    * A slice still acts on the period, trigger and access of the edge that
+      first samples its rst_n low, so a caller applies ``reset()`` (or
+      ``ChainModel.reset_slice``) after them.
 
     Readings where the specification leaves a choice:
 
@@ -105,6 +108,10 @@ ChainModel(n=4, channels=64, beams=4)
     ``reset_slice(position, beats)`` resets it while it sends the next
     period: its word of that period keeps only its first ``beats`` beats, and
     the reset follows that period.
+    ``beats_sent(first_low_edge, first_beat_edge, beats)`` gives those beats
+    from clock edges. The slice acts on the inputs of the edge that first
+    samples its ``rst_n`` low and holds its reset values from the next edge,
+    so the beats it registered up to that edge are sent.
     ``cascade_out``, ``beats`` and ``beat_periods`` of a slice run on across
     its reset, and ``resets`` holds (position, beats, cascade words) with the
     lengths of the slice's lists at each reset.
@@ -959,6 +966,16 @@ class BasebandState:
             points |= {"fir"} if saturated else set()
             outputs.append(out)
         return outputs[0], outputs[1], points
+
+
+def beats_sent(first_low_edge, first_beat_edge, beats):
+    """Beats of a period that a slice sends when reset inside it.
+
+    first_low_edge is the edge that first samples the slice's rst_n low,
+    first_beat_edge the edge at which the next slice down samples the
+    period's first beat, one edge after the slice registered it.
+    """
+    return min(max(first_low_edge - first_beat_edge + 2, 0), beats)
 
 
 class ChainModel:

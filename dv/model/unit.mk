@@ -1,6 +1,6 @@
 # Reference model tests
 
-MODEL_BUILD := build/model
+MODEL_BUILD := $(BUILD)/model
 PYTHON ?= python3
 
 UNIT_TESTS += test-model

@@ -10,7 +10,7 @@ import cocotb
 import numpy as np
 import yaml
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
@@ -63,6 +63,8 @@ def flag_names(value):
 
 
 def to_signed(value, width):
+    if isinstance(value, str):
+        return value
     value &= (1 << width) - 1
     return value - (1 << width) if value >> (width - 1) else value
 
@@ -203,8 +205,8 @@ class CascadeMonitor:
         while True:
             await RisingEdge(self.clock)
             if self.valid.value.is_resolvable and int(self.valid.value):
-                self.beats.append((cycle_now(), int(self.data.value), int(self.tag.value),
-                                   int(self.first.value), int(self.mark.value)))
+                self.beats.append((cycle_now(), whole(self.data.value), whole(self.tag.value),
+                                   whole(self.first.value), whole(self.mark.value)))
 
     def periods(self, beats_per_period):
         """Group runs of consecutive beats: (tag, first, mark, words, cycle)."""
@@ -221,10 +223,87 @@ class CascadeMonitor:
         for run in groups:
             words = []
             for beat in run:
-                words.append(beat[1] & 0xFFFFFFFF)
-                words.append(beat[1] >> 32)
+                if isinstance(beat[1], str):
+                    words += [beat[1][32:], beat[1][:32]]
+                else:
+                    words += [beat[1] & 0xFFFFFFFF, beat[1] >> 32]
             periods.append((run[0][2], run[0][3], int(any(b[4] for b in run)), words, run[0][0], len(run)))
         return periods
+
+
+class ChangeTimes:
+    """Times of the clock's rising edges and of every change of chosen signals.
+
+    fields holds (name, signal, extract), where extract takes the signal's
+    value and returns the part to watch, so that one slice's bits of a packed
+    chain vector can be watched alone. Start it right after a rising edge:
+    that edge's own changes come after the start and are counted at it.
+    """
+
+    def __init__(self, clock, fields):
+        self.clock = clock
+        self.edges = {get_sim_time("ps")}
+        self.changes = []
+        self.tasks = [cocotb.start_soon(self._edges())]
+        for name, signal, extract in fields:
+            self.tasks.append(cocotb.start_soon(self._watch(name, signal, extract)))
+
+    async def _edges(self):
+        while True:
+            await RisingEdge(self.clock)
+            self.edges.add(get_sim_time("ps"))
+
+    async def _watch(self, name, signal, extract):
+        def read():
+            return extract(signal.value)
+
+        last = read()
+        while True:
+            await signal.value_change
+            value = read()
+            if value != last:
+                self.changes.append((get_sim_time("ps"), name, last, value))
+                last = value
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+    def off_edge(self):
+        return [change for change in self.changes if change[0] not in self.edges]
+
+    def report(self, limit=REPORT_LIMIT):
+        lines = []
+        for time, name, old, new in self.off_edge()[:limit]:
+            earlier = [edge for edge in self.edges if edge < time]
+            after = f"{time - max(earlier)} ps after an edge" if earlier else "before every edge"
+            lines.append(f"{name} {old} -> {new} at {time} ps, {after}")
+        return lines
+
+
+def field_value(value, offset, width):
+    """Field of a packed vector as an int, or its bit string when a bit is not 0 or 1."""
+    text = str(value)
+    end = len(text) - offset
+    part = text[end - width:end]
+    return int(part, 2) if set(part) <= {"0", "1"} else part
+
+
+def whole(value):
+    return field_value(value, 0, len(value))
+
+
+def bits(offset, width):
+    """Extractor of a field of a packed vector."""
+    return lambda value: field_value(value, offset, width)
+
+
+async def half_period_after_edge(clock):
+    """Return half a period after the next rising edge, with the cycle of that edge."""
+    await RisingEdge(clock)
+    cycle = cycle_now()
+    await Timer(CLOCK_PS // 2, unit="ps")
+    return cycle
 
 
 class Watchdog:
@@ -371,8 +450,13 @@ class KdbEnv:
     # Bring-up
     async def start(self, watchdog_cycles=200000, reset_cycles=4):
         dut = self.dut
-        cocotb.start_soon(Clock(self.clock, CLOCK_NS, unit="ns").start())
+        # Start the clock low, so that the first rising edge already samples rst_n low
+        cocotb.start_soon(Clock(self.clock, CLOCK_NS, unit="ns").start(start_high=False))
         dut.rst_n.value = 0
+        if os.environ.get("KDB_SYNC_START_IN_RESET") == "1" and get_sim_time("ns") == 0:
+            # Start the reset synchronizer in reset, so that no unit acts on a random start state
+            sync = dut.u_slice.u_rst_sync if hasattr(dut, "u_slice") else dut.u_rst_sync
+            sync.chain.value = 0
         dut.sample_en.value = 0
         dut.sample_data.value = 0
         dut.trigger.value = 0
@@ -430,9 +514,11 @@ class KdbEnv:
         self.dut.trigger.value = 0
         if self.apb is not None:
             self.apb.idle()
-        await ClockCycles(self.clock, cycles)
+
+        # The slice still acts on the edge that first samples rst_n low, so the reset follows it
         if self.model_port is not None and not initial:
-            self.model_port.log(cycle_now(), 0, "reset")
+            self.model_port.log(cycle_now() + 1, 2, "reset")
+        await ClockCycles(self.clock, cycles)
         self.last_enable = None
         self.dut.rst_n.value = 1
 

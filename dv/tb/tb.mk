@@ -14,7 +14,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 # Sources
 ENV_DIR := dv/tb
-ENV_BUILD := build/env
+ENV_BUILD := $(BUILD)/env
 ENV_RTL := -F $(CURDIR)/rtl/kdb_slice.f
 ENV_LAYOUT_RTL := -F $(CURDIR)/rtl/kdb_slice_layout.f
 ENV_CHAIN_RTL := $(ENV_RTL) $(CURDIR)/$(ENV_DIR)/kdb_chain4.sv
@@ -40,6 +40,19 @@ env_run = rm -rf $(ENV_BUILD)/$(1) && mkdir -p $(ENV_BUILD)/$(1) && \
   tail -n 40 $(ENV_BUILD)/$(1)/sim.log ; \
   python3 $(ENV_DIR)/check_results.py --case $@ $(ENV_BUILD)/$(1)
 
+# The same run under Verilator with ENV_VERILATOR=1, for the targets that pass no simulator option
+ifeq ($(ENV_VERILATOR),1)
+env_run = rm -rf $(ENV_BUILD)/$(1) && mkdir -p $(ENV_BUILD)/$(1) && \
+  { $(VERILATOR) $(VERILATOR_COCOTB_FLAGS) -Mdir $(CURDIR)/$(ENV_BUILD)/$(1)/obj --top-module $(3) $(4) \
+      > $(ENV_BUILD)/$(1)/build.log 2>&1 && \
+    $(MAKE) -s -C $(ENV_BUILD)/$(1)/obj -j 2 -f Vtop.mk $(COVERAGE_OPT) > $(ENV_BUILD)/$(1)/make.log 2>&1 || \
+    tail -n 30 $(ENV_BUILD)/$(1)/build.log $(ENV_BUILD)/$(1)/make.log ; } ; \
+  [ ! -x $(ENV_BUILD)/$(1)/obj/Vtop ] || ( $(call env_cocotb,$(ENV_BUILD)/$(1),$(2),$(3)) \
+    ./obj/Vtop > sim.log 2>&1; echo $$? > sim.rc ) ; \
+  tail -n 40 $(ENV_BUILD)/$(1)/sim.log ; \
+  python3 $(ENV_DIR)/check_results.py --case $@ $(ENV_BUILD)/$(1)
+endif
+
 UNIT_TESTS += test-ref test-top test-top-random
 UNIT_COVERAGE += coverage-top
 COVERAGE_DATA += $(ENV_BUILD)/cov/coverage.dat
@@ -57,6 +70,10 @@ test-top-product:
 	@$(call env_run,top_product,$(ENV_TOP_MODULES),kdb_slice,$(ENV_RTL))
 
 # Start every register of the slice from a random value instead of X
+# The reset synchronizer starts in reset. Its start value only sets how many
+# edges the power-up window lasts, in which the units run from their start
+# state and their assertions can fire.
+test-top-random: export KDB_SYNC_START_IN_RESET := 1
 test-top-random:
 	@$(call env_run,top_random,test_smoke,$(ENV_TOP),$(call SIM_RANDOM_INIT,$(ENV_SEED),kdb_slice) $(ENV_TOP_RTL))
 
@@ -98,8 +115,16 @@ UNIT_TESTS += test-chain-reset
 
 .PHONY: test-chain-reset
 test-chain-reset:
-	@export COCOTB_TEST_FILTER=chain_reset_one_slice; \
+	@export COCOTB_TEST_FILTER='chain_reset_(one_slice|between_edges|pulse_one_edge)$$'; \
 	  $(call env_run,chain_reset,test_chain,kdb_chain4_layout,$(ENV_CHAIN_LAYOUT_RTL))
+
+# Reset of the terminal between two edges and dual apodization, on the same chain
+UNIT_TESTS += test-chain-layout
+
+.PHONY: test-chain-layout
+test-chain-layout:
+	@export COCOTB_TEST_FILTER='chain_(reset_terminal_between_edges|dual_apodization)$$'; \
+	  $(call env_run,chain_layout,test_chain,kdb_chain4_layout,$(ENV_CHAIN_LAYOUT_RTL))
 
 # Longest line of full-scale DC through the baseband, on the layout slice
 UNIT_TESTS += test-top-dc
@@ -117,3 +142,17 @@ accuracy-budget:
 	@mkdir -p $(BUDGET_BUILD)
 	@PYTHONPATH=$(ENV_PYTHONPATH) KDB_BUILD=$(CURDIR)/$(BUDGET_BUILD) \
 	  PYTHONPYCACHEPREFIX=$(CURDIR)/$(BUDGET_BUILD)/pycache python3 dv/ref/kdb_error_budget.py
+
+# Termination beats of dropped lines behind a short last group, on the product slice
+UNIT_TESTS += test-terminations
+
+.PHONY: test-terminations
+test-terminations:
+	@$(call env_run,terminations,test_terminations,kdb_slice,$(ENV_RTL))
+
+# Dual-apodization groups of a layout slice at each chain position
+UNIT_TESTS += test-dual-apodization
+
+.PHONY: test-dual-apodization
+test-dual-apodization:
+	@$(call env_run,dual_apodization,test_dual_apodization,$(ENV_TOP),$(ENV_TOP_RTL))

@@ -4,11 +4,15 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from kdb_env import (REGS, check_against_model, cycle_now, flag_mask, make_env, push_line,
-                     random_samples, read_status)
+from kdb_env import (REGS, ChangeTimes, check_against_model, cycle_now, flag_mask,
+                     half_period_after_edge, make_env, push_line, random_samples, read_status,
+                     whole)
 from kdb_map import REGMAP
 
 TAIL = 120
+OUTPUTS = ("s_apb_pready", "s_apb_prdata", "s_apb_pslverr", "m_axis_tvalid", "m_axis_tdata",
+           "m_axis_tid", "m_axis_tuser", "m_axis_tlast", "cascade_out_valid", "cascade_out_data",
+           "cascade_out_tag", "cascade_out_first", "cascade_out_mark", "irq")
 VERSION_RESET = REGMAP["VERSION"].reset_value()
 
 
@@ -43,24 +47,36 @@ async def reset_mid_line(dut):
     before = len(env.beat_monitor.beats)
     env.results.check(before > 0, f"beats flow before the reset ({before})")
 
-    # Hold reset with traffic on the inputs and an access waiting
+    # Drop rst_n half a period after an edge, with every output watched
     env.model_port.sync()
     old_expected = env.expected_beats()
+    changes = ChangeTimes(env.clock, [(name, getattr(dut, name), whole) for name in OUTPUTS])
+    first_low = await half_period_after_edge(env.clock) + 1
     dut.rst_n.value = 0
+    env.model_port.log(first_low, 2, "reset")
+
+    # Hold reset with traffic on the inputs and an access waiting, all sampled from edge a + 1 on
+    await RisingEdge(env.clock)
     dut.sample_en.value = 1
     dut.trigger.value = 1
     access = cocotb.start_soon(env.apb.access(REGS["ID"], write=False))
+    await RisingEdge(env.clock)
     busy = await quiet_outputs(env, 6)
     dut.sample_en.value = 0
     dut.trigger.value = 0
-    env.model_port.log(cycle_now(), 0, "reset")
     env.last_enable = None
     dut.rst_n.value = 1
-    busy += await quiet_outputs(env, 2)
-    env.results.check(not busy, "outputs low in reset and its two release cycles", busy[:8])
+    busy += await quiet_outputs(env, 3)
+    env.results.check(not busy, "outputs low from edge a + 1, after the edge a that first samples "
+                      "rst_n low, up to edge r + 2 of the release", busy[:8])
     value, error, _cycle, waits = await access
     env.results.check(value == 0x4B444246 and not error,
                       f"access held over reset completes after it ({waits} wait states)")
+    changes.stop()
+    env.results.check(not changes.off_edge() and any(change[1] == "cascade_out_valid"
+                                                      for change in changes.changes),
+                      f"{len(changes.changes)} output changes around the reset, each at a rising "
+                      f"edge of clk", changes.report())
     cut = len(env.beat_monitor.beats)
 
     # Old stream is a prefix of the old model's
@@ -97,9 +113,9 @@ async def first_cycle_after_reset(dut):
     await ClockCycles(env.clock, 3)
     env.model_port.log(cycle_now(), 0, "reset")
     dut.rst_n.value = 1
-    await ClockCycles(env.clock, 3)
+    await ClockCycles(env.clock, 2)
 
-    # Drive both so that the first edge out of reset samples them
+    # Drive both so that edge r + 2, the first that the slice acts on, samples them
     dut.trigger.value = 1
     task = cocotb.start_soon(env.apb.access(REGS["ID"], write=False))
     await RisingEdge(env.clock)
@@ -122,7 +138,7 @@ async def first_cycle_after_reset(dut):
     await ClockCycles(env.clock, 2)
     env.model_port.log(cycle_now(), 0, "reset")
     dut.rst_n.value = 1
-    await ClockCycles(env.clock, 3)
+    await ClockCycles(env.clock, 2)
     ok = await env.write(REGS["IRQ_MASK"], 0x155)
     value, _ok = await env.read(REGS["IRQ_MASK"])
     env.results.check(ok and value == 0x155, "write right after reset takes effect")

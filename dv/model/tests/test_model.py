@@ -290,6 +290,20 @@ def test_layout_dual_apodization_uses_global_index():
     assert sum(abs(w.sums[1]) for w in model.cascade_out) > 0
 
 
+@pytest.mark.parametrize("channels,beams", [(16, 2), (64, 4)])
+def test_dual_apodization_pattern_follows_global_index(channels, beams):
+    # B when floor(g / 2^dax_log2g) is odd, g = channels * position + j, for every field value
+    for position in range(4):
+        model = km.SliceModel(channels=channels, beams=beams, position=position)
+        for log2g in range(8):
+            model.apb_write(ADDR["DESC_LINE"], beams << 8 | log2g << 16)
+            desc = km.read_descriptor(model.regs)
+            consts = km.context_constants(model.elem, desc, position, channels, beams)
+            wanted = [((channels * position + j) // 2 ** log2g) % 2 for j in range(channels)]
+            for beam in range(beams):
+                assert consts["dax_b"][:, beam].tolist() == wanted, (position, log2g, beam)
+
+
 def test_context_constants_round_half_up_to_16_bits():
     # One element at the origin, unit normal along z; beam along z (sin 0, cos 1 in Q1.30)
     elem = np.array([[0, 0, 0, 1 << 30]], dtype=np.int64)
@@ -659,6 +673,31 @@ def test_late_setup_drops_line_with_terminations_only():
     assert model.counters["LINES_OUT"] == 1 and model.counters["LINES_MARKED"] == 1
 
 
+@pytest.mark.parametrize("decim,truncated", [(11, 265), (2, 265), (16, 257)])
+def test_dropped_lines_after_short_group_write_terminations(decim, truncated):
+    # A truncated to a last group of one output, B and C dropped one sample apart, D whole
+    model = km.SliceModel()
+    host = kh.Beamformer(model.apb_write)
+    args = dict(steer_deg=(-3.0, -1.0, 1.0, 3.0), dax=None, decim=decim, fir="pass")
+    host.line(depth=434, holdoff=256, line_id=1, **args)
+    host.line(depth=256, line_id=2, **args)
+    triggers = (0, truncated, truncated + 1, truncated + 2)
+    for period in range(truncated + 3 + 255 + 256 + 100):
+        if period in (1, truncated + 1):
+            host.line(depth=256, line_id=3 if period == 1 else 4, **args)
+        model.period(np.full(64, 700), int(period in triggers))
+    model.flush()
+    assert model.flags == 1 << km.FLAG_BIT["abort"]
+    lines = beats_by_line(model.beats, 4)
+    sizes = [[len(line[beam]) for beam in range(4)] for line in lines]
+    assert sizes == [[-(-truncated // decim)] * 4, [1] * 4, [1] * 4, [-(-256 // decim)] * 4]
+    # C's turn writes one termination per beam, right after B's
+    for line in lines[1:3]:
+        assert [line[beam][0] for beam in range(4)] == [km.Beat(0, beam, 3, 1) for beam in range(4)]
+    assert model.counters["LINES_OUT"] == 4 and model.counters["LINES_MARKED"] == 3
+    assert model.counters["LINES_DROPPED"] == 0 and model.counters["LINES_ABORTED"] == 3
+
+
 def test_trigger_with_full_table_and_spacing():
     model = km.SliceModel()
     host = kh.Beamformer(model.apb_write)
@@ -777,6 +816,12 @@ def test_chain_reset_inside_period_adds_zero_from_cut():
     assert marks == [False] * 100 + [True] * 156
     assert cut.terminal.beats[-1].tuser & 2 and not whole.terminal.beats[-1].tuser & 2
     assert [part.flags for part in cut.slices] == [0, cascade, cascade, 0]
+
+
+def test_beats_sent_follow_the_reset_edge():
+    # The downstream samples beat i at edge 20 + i, registered one edge earlier
+    assert [km.beats_sent(edge, 20, 3) for edge in range(16, 24)] == [0, 0, 0, 1, 2, 3, 3, 3]
+    assert km.beats_sent(21, 20, 6) == 3
 
 
 def test_chain_terminal_reset_keeps_results():
