@@ -61,9 +61,8 @@ test-tx-top:
 test-tx-firetime:
 	@$(call tx_run,firetime,test_tx_firetime,TX_FIRETIME_EVENTS=$(TX_FIRETIME_FULL))
 
-# Line and branch coverage of the single-instance tests. Every flop starts at 0, so the
-# reset synchronizer holds the block in reset from the start and no register acts on its
-# start value.
+# Line and branch coverage of the single-instance tests. Every flop starts at 1, because
+# a synchronized reset that starts at 0 never falls, and the flops it sets would stay clear.
 coverage-tx-top:
 	@rm -rf $(TX_BUILD)/cov && mkdir -p $(TX_BUILD)/cov
 	@$(VERILATOR) $(VERILATOR_COCOTB_FLAGS) --x-initial unique -Mdir $(CURDIR)/$(TX_BUILD)/cov/obj --top-module $(TX_TOP) \
@@ -72,7 +71,7 @@ coverage-tx-top:
 	@$(MAKE) -s -C $(TX_BUILD)/cov/obj -j 2 -f Vtop.mk $(COVERAGE_OPT) > $(TX_BUILD)/cov/make.log 2>&1 || \
 	  (tail -n 30 $(TX_BUILD)/cov/make.log; echo "0 passed, 1 failed"; exit 1)
 	@( $(call tx_cocotb,$(TX_BUILD)/cov,$(TX_TOP_MODULES),$(TX_TOP)) TX_FIRETIME_EVENTS=$(TX_FIRETIME_CI) \
-	  ./obj/Vtop +verilator+rand+reset+0 > sim.log 2>&1 ; echo $$? > sim.rc ) ; tail -n 40 $(TX_BUILD)/cov/sim.log ; \
+	  ./obj/Vtop +verilator+rand+reset+1 > sim.log 2>&1 ; echo $$? > sim.rc ) ; tail -n 40 $(TX_BUILD)/cov/sim.log ; \
 	  $(VERILATOR_COVERAGE) --annotate $(TX_BUILD)/cov/annotated --annotate-min 1 \
 	  $(TX_BUILD)/cov/coverage.dat | tail -n 3 ; \
 	  python3 dv/tb/check_results.py --case $@ $(TX_BUILD)/cov coverage.dat cover.yml

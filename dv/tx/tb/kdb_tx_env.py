@@ -381,6 +381,13 @@ class TxEnv:
         dut.s_apb_pstrb.value = 0
         dut.s_apb_pprot.value = 0
 
+        # Start the reset synchronizer as after a reset, so that no unit acts on its start state
+        # Its own start value only sets how many edges the power-up window lasts.
+        if get_sim_time("ps") == 0:
+            dut.u_dut.u_rst_sync.chain.value = 3
+            await Timer(50, unit="ps")
+            dut.u_dut.u_rst_sync.chain.value = 0
+
         # Pull rst_n low through a falling edge before the first clock edge
         dut.rst_n.value = 1
         await Timer(100, unit="ps")
