@@ -381,9 +381,10 @@ class TxEnv:
         dut.s_apb_pstrb.value = 0
         dut.s_apb_pprot.value = 0
 
-        # Start the reset synchronizer as after a reset, so that no unit acts on its start state
-        # Its own start value only sets how many edges the power-up window lasts.
-        if get_sim_time("ps") == 0:
+        # Start the reset synchronizer as after a reset, so that no unit acts on a two-state
+        # start value. Its own start value only sets how many edges the power-up window lasts,
+        # and a four-state start leaves it unknown, which keeps the units' assertions off.
+        if get_sim_time("ps") == 0 and dut.u_dut.u_rst_sync.chain.value.is_resolvable:
             dut.u_dut.u_rst_sync.chain.value = 3
             await Timer(50, unit="ps")
             dut.u_dut.u_rst_sync.chain.value = 0
