@@ -175,8 +175,11 @@ module kdb_tx_fire
   assert property (@(posedge clk) !clear_n |-> tx_p == '0 && tx_n == '0 && !tx_active)
   else $error("output driven under the fault clear");
 
+  // Allow the edge at which clear_n is first seen high, because the port
+  // flops are held clear up to that edge and load only at the next one.
   a_active_while_playing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) |live && !clamp |=> tx_active || !clear_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      |live && !clamp |=> tx_active || !clear_n || !$past(clear_n))
   else $error("tx_active low while a channel plays");
 
   a_active_copy :

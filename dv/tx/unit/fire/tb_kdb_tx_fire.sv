@@ -592,6 +592,8 @@ module tb_kdb_tx_fire;
     int edges;
     bit was_driving;
     bit was_cleared;
+    bit held;
+    bit follows;
     runs[0] = run(LEVEL_POS, 200);
     load_wave(1, runs);
     random_delays(5, 100);
@@ -640,6 +642,29 @@ module tb_kdb_tx_fire;
     wait_cycles(20);
     report("fault clear with the clock held", m0, d0, 1'b1,
            was_driving && was_cleared && status.idle, "");
+
+    // Clear for two edges with no clamp, as a short rst_n pulse gives it
+    // The channels keep playing. The ports are still low just before the
+    // first edge that sees clear_n high, load at that edge and follow the
+    // channels from then on.
+    m0 = mismatches;
+    d0 = driven_clocks;
+    fire(1);
+    wait_cycles(20);
+    was_driving = tx_active && tx_p != '0;
+    #0.4;
+    clear_n = 1'b0;
+    #0.2;
+    was_cleared = tx_p == '0 && tx_n == '0 && !tx_active;
+    wait_cycles(2);
+    clear_n = 1'b1;
+    #1.9;
+    held = tx_p == '0 && tx_n == '0 && !tx_active;
+    next_cycle();
+    follows = tx_active && tx_p != '0;
+    drain();
+    report("fault clear of two edges while playing", m0, d0, 1'b1,
+           was_driving && was_cleared && held && follows && status.idle, "");
   endtask
 
   task automatic check_backstop();
