@@ -55,7 +55,8 @@ While the block is in reset, from edge a + 1 up to edge r + 2:
 * ``sync_in``, ``ready_in`` and ``halt_in`` are ignored.
 
 An APB access that completes at edge a + 1 is the last one before the reset.
-It completes, but its write has no effect.
+It completes. A ``COMMIT`` there writes the event memory, which reset keeps,
+and any other write is undone by the reset.
 
 The pulser outputs and ``tx_active`` are low from the moment ``rst_n`` falls
 and stay low until the clamp's clear is released after reset (see
@@ -944,7 +945,8 @@ In the rules below, e_n is the n-th rising edge of ``clk`` after ``hv_fault``
 rises, and f is the first rising edge at which ``hv_fault`` is low again
 (f = e_1 for a pulse that ends before e_1).
 
-* When the level is low as ``hv_fault`` rises, the level rises at e_2 and
+* When the level is low as ``hv_fault`` rises and no earlier pulse is
+  between its e_1 and the rise of its level, the level rises at e_2 and
   falls at the later of f + 2 and e_5, where f + 2 is the second rising edge
   after f. It is therefore high for at least 3 cycles, and for exactly 3
   cycles when ``hv_fault`` is low at e_3.
@@ -952,6 +954,9 @@ rises, and f is the first rising edge at which ``hv_fault`` is low again
   and the level then falls no earlier than f + 2. When such a pulse rises in
   the last cycle of a level, the level falls at its e_1 and is high again
   from its e_2.
+* A pulse that rises while the level is low, after the e_1 of an earlier
+  pulse and before the level rises for that pulse, raises the level at its
+  own e_1, and the level falls at the later of f + 2 and e_4.
 * While the synchronized level is high, the ``hv_fault`` flag is set in
   every cycle, so a write of 1 to clear it has no lasting effect.
 * An armed, active or stopping instance halts in the first cycle of the
@@ -960,7 +965,7 @@ rises, and f is the first rising edge at which ``hv_fault`` is low again
 * The clear is asserted from the moment ``hv_fault`` rises. It is released
   synchronously at the second rising edge after the synchronized level
   falls, provided that no further pulse has risen by then, which is the
-  later of f + 4 and e_7 when the level was low as ``hv_fault`` rose. By
+  later of f + 4 and e_7 after a pulse of the first rule. By
   then the instance has halted, so the pulser flops load the clamp code.
 
 A pulse that ends while the block is in reset, after edge a + 1 and before
