@@ -363,8 +363,14 @@ class ChainEnv:
         return [PortLog.read(LOG_NAME.format(instance), self.log_skip[instance])
                 for instance in range(INSTANCES)]
 
-    def check_model(self, logs=None, start=None, end=None, say=None, require_run=True, **options):
-        """Replay the four logs on the model and compare every port from start to end."""
+    def check_model(self, logs=None, start=None, end=None, say=None, require_run=True,
+                    clamped=None, **options):
+        """Replay the four logs on the model and compare every port from start to end.
+
+        clamped maps an instance to windows (first, end) of cycles in which its
+        tx_p, tx_n and tx_active are expected low on top of the model, for a
+        clear that the log cannot show (a pulse of rst_n that no edge samples).
+        """
         say = say or self.say
         if logs is None:
             raise ValueError("check_model needs the logs of this test")
@@ -394,12 +400,47 @@ class ChainEnv:
         problems += [problem for cycle, problem in access_problems
                      if cycle >= start and (end is None or cycle < end)]
         for instance in range(INSTANCES):
-            for problem in compare(system.models[instance], logs[instance], start=start, end=end):
+            model = system.models[instance]
+            if clamped and clamped.get(instance):
+                model = ClampedPorts(model, clamped[instance])
+            for problem in compare(model, logs[instance], start=start, end=end):
                 problems.append(f"instance {instance}: {problem}")
         return system, problems
 
     async def overlaps(self):
         return int(self.dut.overlaps.value)
+
+
+# Clear the pulsers of a model instance in windows of cycles
+def clamp_changes(changes, windows, level=0):
+    """A (cycle, value) change list held at level in every window [first, end)."""
+    result = list(changes)
+    for first, end in sorted(windows):
+        after = value_at(result, end)
+        merged = [item for item in result if item[0] < first]
+        merged += [(first, level), (end, after)]
+        merged += [item for item in result if item[0] > end]
+        result = []
+        for cycle, value in merged:
+            if not result or result[-1][1] != value:
+                result.append((cycle, value))
+    return result
+
+
+class ClampedPorts:
+    """A model instance whose tx_p, tx_n and tx_active read low in some windows of cycles."""
+
+    def __init__(self, model, windows):
+        self.model = model
+        self.windows = list(windows)
+
+    def trace(self, name):
+        trace = self.model.trace(name)
+        return clamp_changes(trace, self.windows) if name == "tx_active" else trace
+
+    def element_changes(self):
+        return [clamp_changes(changes, self.windows, km.LEVEL_CLAMP)
+                for changes in self.model.element_changes()]
 
 
 def measured_prepare_delay(log):

@@ -496,12 +496,14 @@ def fit_ready_delays(log):
     return delays, problems
 
 
-def model_check(log, say, **options):
+def model_check(log, say, view=None, **options):
     """Replay a whole log on the model and list every difference.
 
     The two latencies that the specification leaves open (the prepare word
     after the run request, and the delays after a fetch, per mode) are taken
-    from the log, after checking them against the specified bounds.
+    from the log, after checking them against the specified bounds. view, when
+    given, turns the model instance into the ports that the test expects, for
+    a rule of the specification that the model does not follow.
     """
     problems = []
     timing = first_run_timing(log)
@@ -524,7 +526,8 @@ def model_check(log, say, **options):
     # Compare from the first cycle in reset, since the ports hold the earlier test's values
     # (or X at power-up) until then
     resets = [cycle for cycle, level in log.trace("rst_n") if level == 0]
-    problems += compare(system.models[0], log, start=resets[0] + km.RESET_ENTRY if resets else 0)
+    expected = system.models[0] if view is None else view(system.models[0])
+    problems += compare(expected, log, start=resets[0] + km.RESET_ENTRY if resets else 0)
     return system, problems
 
 

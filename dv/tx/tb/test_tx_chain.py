@@ -1,6 +1,6 @@
 """Four instances, one master, on a 256-element linear probe."""
 
-from dataclasses import dataclass
+from dataclasses import dataclass, field, replace
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
@@ -8,9 +8,10 @@ from cocotb.utils import get_sim_time
 
 import kdb_tx_model as km
 import kdb_tx_regmap as rm
-from kdb_tx_chain_env import (ALL_FLAGS, CLOCK_PS, ELEMENTS, INSTANCES, PROBE, ChainEnv, any_drive,
-                              check_fire_times, check_whole_aperture, clear_all, expect_halt,
-                              finish, flag_bits, flag_names, outputs, plays, read_all, value_at)
+from kdb_tx_chain_env import (ALL_FLAGS, CLOCK_PS, ELEMENTS, INSTANCES, PROBE, ChainEnv,
+                              ClampedPorts, any_drive, check_fire_times, check_whole_aperture,
+                              clear_all, expect_halt, finish, flag_bits, flag_names, outputs, plays,
+                              read_all, value_at)
 
 DEAD = (5, 70, 200)
 TIMEOUT_US = 2000
@@ -736,3 +737,313 @@ async def chain_reset_between_edges(dut):
     if len(final) != 1:
         problems.append(f"the run after the last reload started {len(final)} events, expected 1")
     await finish(env, [("resets between edges", problems)])
+
+
+# Resets that no edge samples, in the two-frame run of load(): instance, event number and cycles
+# from T_k to the cycle of the pulse. Slave 2 is hit while centre elements start and end under
+# the clear, and the master in the cycle before its line trigger (None).
+PULSE_CASES = ((2, 1, 3985), (0, 4, None))
+PLAY_ORDER = [(0, 0)] * 2 + [(0, 1), (0, 2)]
+PULSE_FALL_PS = 1500
+PULSE_RISE_PS = 2000
+CLEAR_CYCLES = 3
+APB_READY = tuple(f"s_apb{instance}_pready" for instance in range(INSTANCES))
+SAMPLED = ("tx_p", "tx_n", "tx_active", "line_trigger", "line_event", "sync_out", "ready_out",
+           "halt_out", "halt_in", "irq")
+
+
+def port_values(dut):
+    """Every output of the four instances as it is now, one dict per instance."""
+    words = {name: int(getattr(dut, name).value) for name in SAMPLED}
+    values = []
+    for instance in range(INSTANCES):
+        entry = {}
+        for name, word in words.items():
+            width = WIDTHS.get(name, 1)
+            entry[name] = word >> (width * instance) & ((1 << width) - 1)
+        entry["pready"] = int(getattr(dut, APB_READY[instance]).value)
+        values.append(entry)
+    return values
+
+
+class ModelPorts:
+    """Outputs of the replayed model in one cycle, with the clamped windows laid on top."""
+
+    def __init__(self, system, clamped):
+        self.models = system.models
+        self.plain = []
+        self.clamped = []
+        for instance, model in enumerate(self.models):
+            view = ClampedPorts(model, clamped.get(instance, []))
+            self.plain.append((model.element_changes(), model.trace("tx_active")))
+            self.clamped.append((view.element_changes(), view.trace("tx_active")))
+
+    def values(self, cycle, clear=()):
+        """Every output in cycle, read through the clamped windows for the instances in clear."""
+        halts = [value_at(model.trace("halt_out"), cycle) for model in self.models]
+        values = []
+        for instance, model in enumerate(self.models):
+            elements, active = (self.clamped if instance in clear else self.plain)[instance]
+            levels = [value_at(changes, cycle) for changes in elements]
+            values.append({
+                "tx_p": sum(1 << e for e, level in enumerate(levels) if level == km.LEVEL_POS),
+                "tx_n": sum(1 << e for e, level in enumerate(levels) if level == km.LEVEL_NEG),
+                "tx_active": value_at(active, cycle),
+                "line_trigger": value_at(model.trace("line_trigger"), cycle),
+                "line_event": value_at(model.trace("line_event"), cycle),
+                "sync_out": value_at(model.trace("sync_out"), cycle),
+                "ready_out": value_at(model.trace("ready_out"), cycle),
+                "halt_out": halts[instance],
+                "halt_in": int(any(halt for other, halt in enumerate(halts) if other != instance)),
+                "irq": value_at(model.trace("irq"), cycle),
+                "pready": 0,
+            })
+        return values
+
+
+@dataclass
+class PulseCase:
+    instance: int
+    cycle: int
+    watch: ChangeTimes
+    samples: dict = field(default_factory=dict)
+    fall_ps: int = 0
+    rise_ps: int = 0
+    clock: tuple = ()
+    before: tuple = ()
+    low: list = None
+    high: list = None
+
+
+async def sample_cycles(env, first, last, samples):
+    """Every output at the falling edge of each cycle from first to last."""
+    while True:
+        await FallingEdge(env.dut.clk)
+        cycle = env.cycle()
+        if cycle > last:
+            return
+        if cycle >= first:
+            samples[cycle] = port_values(env.dut)
+
+
+async def reset_pulse(env, instance, cycle):
+    """Pull rst_n of one instance low and high again within the low phase of clk in cycle."""
+    dut = env.dut
+    names = WATCHED + PULSERS + ("halt_in",) + APB_READY
+    pulse = PulseCase(instance, cycle, ChangeTimes(dut, names))
+    # Start the watch in a low phase, so that every change it records has its edge recorded too
+    await env.wait_until(cycle - WATCH_BEFORE - 1)
+    await FallingEdge(dut.clk)
+    pulse.watch.start()
+    sampler = cocotb.start_soon(sample_cycles(env, cycle - WATCH_BEFORE, cycle + WATCH_AFTER,
+                                              pulse.samples))
+    await env.wait_until(cycle)
+
+    # Drop rst_n after the falling edge of clk
+    await Timer(PULSE_FALL_PS, unit="ps")
+    pulse.before = outputs(dut, instance)
+    pulse.fall_ps = int(get_sim_time("ps"))
+    fall_clock = int(dut.clk.value)
+    env.set_reset([instance], 0)
+    await Timer(1, unit="ps")
+    pulse.low = port_values(dut)
+
+    # Raise it again before the next rising edge
+    await Timer(PULSE_RISE_PS - PULSE_FALL_PS - 1, unit="ps")
+    pulse.rise_ps = int(get_sim_time("ps"))
+    pulse.clock = (fall_clock, int(dut.clk.value))
+    env.set_reset([instance], 1)
+    await Timer(1, unit="ps")
+    pulse.high = port_values(dut)
+    await sampler
+    pulse.watch.stop()
+    return pulse
+
+
+def port_differences(label, seen, expected):
+    problems = []
+    for instance in range(INSTANCES):
+        for name, want in expected[instance].items():
+            got = seen[instance][name]
+            if got != want:
+                problems.append(f"{label}: instance {instance} {name} 0x{got:x}, expected "
+                                f"0x{want:x}")
+    return problems
+
+
+def check_pulse(pulse, expected):
+    """Ports of all four instances around one reset pulse against the model with the clear."""
+    problems = []
+    name = f"rst_n pulse on instance {pulse.instance} in cycle c = {pulse.cycle}"
+    c = pulse.cycle
+    edges = pulse.watch.edges
+    later = sorted(edge for edge in edges if edge > pulse.rise_ps)
+    reload_ps = later[CLEAR_CYCLES - 1] if len(later) >= CLEAR_CYCLES else 0
+
+    # Check that no rising edge can sample the pulse
+    inside = pulse.fall_ps // CLOCK_PS == c and pulse.rise_ps // CLOCK_PS == c
+    sampled = any(pulse.fall_ps <= edge <= pulse.rise_ps for edge in edges)
+    if pulse.clock != (0, 0) or not inside or sampled or not reload_ps:
+        problems.append(f"{name}: pulse from {pulse.fall_ps} to {pulse.rise_ps} ps with clk "
+                        f"{pulse.clock}, not inside the low phase of cycle c")
+
+    # Check that the pulse meets a playing instance that plays on after the clear
+    if not ((pulse.before[0] or pulse.before[1]) and pulse.before[2]):
+        problems.append(f"{name}: the instance drove nothing as rst_n fell, the clear check is "
+                        f"void")
+    reopen = expected.values(c + CLEAR_CYCLES, {pulse.instance})[pulse.instance]
+    if not ((reopen["tx_p"] or reopen["tx_n"]) and reopen["tx_active"]):
+        problems.append(f"{name}: the model drives nothing in cycle c + {CLEAR_CYCLES}, the "
+                        f"release check is void")
+
+    # Check the clear at the fall and that the rise changes nothing
+    for label, seen in (("1 ps after rst_n fell", pulse.low),
+                        ("1 ps after rst_n rose", pulse.high)):
+        problems += port_differences(f"{name}, {label}", seen, expected.values(c, {pulse.instance}))
+
+    # Check every output of every instance in every cycle of the watch
+    first = {}
+    for cycle, seen in sorted(pulse.samples.items()):
+        clear = set() if cycle == c else {pulse.instance}
+        for problem in port_differences(f"{name}, cycle c {cycle - c:+d}", seen,
+                                        expected.values(cycle, clear)):
+            key = problem.split(": ", 1)[1].split(" 0x")[0]
+            first.setdefault(key, problem)
+    problems += list(first.values())
+    if len(pulse.samples) != WATCH_BEFORE + WATCH_AFTER + 1:
+        problems.append(f"{name}: {len(pulse.samples)} cycles sampled, expected "
+                        f"{WATCH_BEFORE + WATCH_AFTER + 1}")
+
+    # Check that outputs change only at rising edges, apart from the clear itself
+    for signal in pulse.watch.changes:
+        positions = [0] if signal in APB_READY else range(INSTANCES)
+        for position in positions:
+            pulsed = signal in PULSERS and position == pulse.instance
+            for time, _, new in pulse.watch.of_instance(signal, position):
+                if pulsed and time == pulse.fall_ps and "1" not in new:
+                    continue
+                if time not in edges:
+                    problems.append(f"{name}: {signal} of instance {position} changes at {time} "
+                                    f"ps, between rising edges")
+                elif pulsed and pulse.fall_ps < time < reload_ps:
+                    problems.append(f"{name}: {signal} of the instance changes at the edge of "
+                                    f"cycle c + {time // CLOCK_PS - c}, while the clear is held")
+            still = ("halt_out", "halt_in") + APB_READY
+            if signal in still and pulse.watch.of_instance(signal, position):
+                problems.append(f"{name}: {signal} of instance {position} moves in the watch")
+    return problems
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def chain_reset_pulse_no_edge_samples(dut):
+    """rst_n of slave 2, later of the master, pulses low between two edges of a two-frame run."""
+    env = ChainEnv(dut)
+    await env.start()
+    say = env.say
+    events = await load(env)
+    env.host.run(page=0, frame_first=0, frames=2, irq_mask=ALL_FLAGS)
+    await env.drain()
+    length = frame_length(events)
+    say(f"two frames of {length} clocks set running by cycle {env.cycle()}")
+    problems = []
+    pulses = []
+    starts = []
+
+    # Pulse each instance in its event, counting the start words
+    for instance, number, offset in PULSE_CASES:
+        while len(starts) <= number:
+            word = await next_start_word(env, 2 * length)
+            if word is None:
+                break
+            starts.append(word + 4)
+        if len(starts) <= number:
+            problems.append(f"{len(starts)} start words seen, event {number} never started")
+            break
+        setup = events[PLAY_ORDER[number % len(PLAY_ORDER)]]
+        delay = setup.fields["trigger_offset"] - 1 if offset is None else offset
+        pulse = await reset_pulse(env, instance, starts[number] + delay)
+        pulses.append(pulse)
+        tx_p, tx_n, active = pulse.before
+        say(f"instance {instance}: rst_n low from {pulse.fall_ps} to {pulse.rise_ps} ps in cycle "
+            f"{pulse.cycle} (T_{number} + {delay}), {bin(tx_p | tx_n).count('1')} elements "
+            f"driven and tx_active {active} before, tx_active {pulse.low[instance]['tx_active']} "
+            f"1 ps after the fall")
+
+    # Let the run end with its stop
+    if starts:
+        await env.wait_until(starts[0] + 2 * length + 600)
+    flags = await read_all(env, "FLAGS")
+    status = await read_all(env, "STATUS")
+    ctrl = await read_all(env, "CTRL")
+    counts = await read_all(env, "EVENTS")
+    frames = await read_all(env, "FRAMES_STARTED")
+    halt_events = await read_all(env, "HALT_EVENT")
+    halts = [[await env.read(instance, "HALTS", cause) for cause in range(7)]
+             for instance in range(INSTANCES)]
+    halt_out = int(dut.halt_out.value)
+
+    # Compare every port with the model, the pulsers held low in each clear
+    logs = await env.port_logs()
+    clamped = {}
+    for pulse in pulses:
+        clamped.setdefault(pulse.instance, []).append((pulse.cycle, pulse.cycle + CLEAR_CYCLES))
+    system, differences = env.check_model(logs, clamped=clamped)
+    expected = ModelPorts(system, clamped)
+    for pulse in pulses:
+        found = check_pulse(pulse, expected)
+        hidden = sum(1 for changes in expected.plain[pulse.instance][0]
+                     if any(pulse.cycle < cycle <= pulse.cycle + CLEAR_CYCLES
+                            for cycle, _ in changes))
+        say(f"instance {pulse.instance}: {len(pulse.samples)} cycles around the pulse, "
+            f"{hidden} elements that the model changes under the clear, {len(found)} problems")
+        problems += found
+
+    # Check fire times, leaving out the pulsed instance in its event
+    end = max(log.last_cycle for log in logs)
+    started = plays(logs[0], env.test_start)
+    fire = []
+    order = [(page, index) for _, page, index in started]
+    if order != PLAY_ORDER * 2:
+        fire.append(f"play order {order}, expected {PLAY_ORDER * 2}")
+    if [start for start, _, _ in started[:len(starts)]] != starts:
+        fire.append(f"T_k in the log {[s for s, _, _ in started]}, seen by the test {starts}")
+    for number, (start, page, index) in enumerate(started):
+        setup = events[(page, index)]
+        stop = started[number + 1][0] if number + 1 < len(started) else end
+        label = f"event {number} (page {page}, index {index})"
+        hit = [pulse.instance for pulse in pulses if start <= pulse.cycle < stop]
+        if not hit:
+            fire += check_fire_times(say, logs, setup, start, stop, label)
+            fire += check_whole_aperture(say, logs, env.host, [(start, setup, None)], stop)
+            continue
+        active = setup.active.copy()
+        for instance in hit:
+            active[ELEMENTS * instance:ELEMENTS * (instance + 1)] = False
+        fire += check_fire_times(say, logs, replace(setup, active=active), start, stop,
+                                 f"{label} without instance {hit}")
+
+    # Check the stop with no halt on every instance
+    others = []
+    stops = [cycle for cycle, word in logs[0].words("sync_out")
+             if km.sync_fields(word)[0] == km.SYNC_STOP and cycle >= env.test_start]
+    if len(stops) != 1 or not started or stops[0] < started[-1][0]:
+        others.append(f"stop words in cycles {stops}, expected one after the last start")
+    for instance in range(INSTANCES):
+        fields = rm.unpack("STATUS", status[instance])
+        recorded = rm.unpack("HALT_EVENT", halt_events[instance])
+        say(f"instance {instance}: FLAGS {flag_names(flags[instance])}, EVENTS "
+            f"{counts[instance]}, FRAMES_STARTED {frames[instance]}, HALTS {halts[instance]}")
+        if flags[instance] != flag_bits("stopped"):
+            others.append(f"instance {instance}: FLAGS {flag_names(flags[instance])}, expected "
+                          f"['stopped']")
+        if fields["running"] or fields["stopping"] or fields["fault"] or ctrl[instance] & 1:
+            others.append(f"instance {instance}: STATUS {fields}, CTRL {ctrl[instance]} after the "
+                          f"stop")
+        if counts[instance] != len(PLAY_ORDER) * 2 or frames[instance] != 2:
+            others.append(f"instance {instance}: EVENTS {counts[instance]}, FRAMES_STARTED "
+                          f"{frames[instance]}, expected {len(PLAY_ORDER) * 2} and 2")
+        if any(halts[instance]) or recorded["valid"] or halt_out >> instance & 1:
+            others.append(f"instance {instance}: HALTS {halts[instance]}, HALT_EVENT {recorded}, "
+                          f"halt_out {halt_out >> instance & 1}, expected no halt")
+    await finish(env, [("reset pulses", problems), ("fire times", fire), ("end of the run", others),
+                       ("ports of the four instances against the model", differences)], model=False)
