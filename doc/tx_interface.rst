@@ -946,9 +946,8 @@ rises, and f is the first rising edge at which ``hv_fault`` is low again
 (f = e_1 for a pulse that ends before e_1).
 
 * When the level is low as ``hv_fault`` rises and no earlier pulse is
-  between its e_1 and the rise of its level, the level rises at e_2 and
-  falls at the later of f + 2 and e_5, where f + 2 is the second rising edge
-  after f. It is therefore high for at least 3 cycles, and for exactly 3
+  still waiting to raise it, the level rises at e_2 and falls at the later
+  of f + 2 and e_5, where f + 2 is the second rising edge after f. It is therefore high for at least 3 cycles, and for exactly 3
   cycles when ``hv_fault`` is low at e_3.
 * A pulse that rises while the level is already high keeps it high from e_2,
   and the level then falls no earlier than f + 2. When such a pulse rises in
@@ -965,8 +964,8 @@ rises, and f is the first rising edge at which ``hv_fault`` is low again
 * The clear is asserted from the moment ``hv_fault`` rises. It is released
   synchronously at the second rising edge after the synchronized level
   falls, provided that no further pulse has risen by then, which is the
-  later of f + 4 and e_7 after a pulse of the first rule. By
-  then the instance has halted, so the pulser flops load the clamp code.
+  later of f + 4 and e_7 after a pulse of the first rule. By then the
+  instance has halted, so the pulser flops load the clamp code.
 
 A pulse that ends while the block is in reset, after edge a + 1 and before
 edge r + 1, leaves no trace. ``hv_fault`` that is still high at edge r + 1
