@@ -86,7 +86,7 @@ module kdb_tx_sequencer
 
   always_comb begin
     unique case (word_in.command)
-      SYNC_PREPARE: word_ok_in = sync_master ? active : armed && ctrl_i.run;
+      SYNC_PREPARE: word_ok_in = sync_master ? active : armed && ctrl_i.run && !take_prepare;
       SYNC_START:   word_ok_in = active && delays_ready_q;
       SYNC_STOP:    word_ok_in = active;
       default:      word_ok_in = 1'b0;

@@ -1101,6 +1101,97 @@ module tb_kdb_tx_sequencer;
         "slave words: idle, ignored while halted, armed, early start, prepare while active, stop, RUN cleared");
   endtask
 
+  // A second word in the cycle after the prepare word on an armed slave
+  task automatic test_word_after_prepare();
+    string names[6] = '{
+        "second prepare of the same event",
+        "prepare of another event",
+        "prepare of an event out of range",
+        "start word",
+        "stop word",
+        "no second word"
+    };
+    for (int kind = 0; kind < 6; kind++) begin
+      longint p;
+      longint x;
+      longint limit;
+      reset_all();
+      mem[0][60] = make_desc(512, 0, 1'b1, 1'b0, 0, 10, 1'b1, 0);
+      mem[0][60].mode = MODE_RESERVED2;
+      write_run(SLAVE, 1'b1);
+      wait_cycles(4);
+      check(status[SLAVE].armed && ready_out[SLAVE], $sformatf("%s: slave not armed", names[kind]));
+
+      // Send the prepare word in P and the second word in P + 1
+      p = cycle;
+      inject(SYNC_PREPARE, 1, 10);
+      case (kind)
+        0: inject(SYNC_PREPARE, 1, 10);
+        1: inject(SYNC_PREPARE, 0, 11);
+        2: inject(SYNC_PREPARE, 0, 60);
+        3: inject(SYNC_START, 1, 10);
+        4: inject(SYNC_STOP, 0, 0);
+        default: ;
+      endcase
+      wait_cycles(8);
+
+      // Expect the sync halt in P + 2, the fetch cycle, naming the first word's event
+      if (kind < 5) begin
+        check_own_halt(SLAVE, FLAG_SYNC, 1, 10, names[kind]);
+        check(halts[SLAVE].size() == 1 && halts[SLAVE][0].cycle == p + 2, $sformatf(
+              "%s: halt at %0d, expected P + 2 = %0d",
+              names[kind],
+              halts[SLAVE].size() > 0 ? halts[SLAVE][0].cycle : -1,
+              p + 2
+              ));
+        check(starts[SLAVE].size() == 0, $sformatf("%s: an event started", names[kind]));
+        check(!status[SLAVE].running && !ctrl[SLAVE].run && halt_out[SLAVE] && !ready_out[SLAVE],
+              $sformatf("%s: slave not halted", names[kind]));
+        $display("word after prepare: %s, %0d halts, first at P + %0d cause %0d", names[kind],
+                 halts[SLAVE].size(), halts[SLAVE].size() > 0 ? halts[SLAVE][0].cycle - p : 0,
+                 halts[SLAVE].size() > 0 ? halts[SLAVE][0].cause : -1);
+        continue;
+      end
+
+      // Run the control through its fetch, a start and a clean stop
+      check(halts[SLAVE].size() == 0, $sformatf("%s: a halt", names[kind]));
+      check(
+          fetches[SLAVE].size() == 1 && fetches[SLAVE][0].cycle == p + 2
+            && fetches[SLAVE][0].page == 1'b1 && fetches[SLAVE][0].index == 8'd10,
+          $sformatf("%s: no fetch of event 1/10 in P + 2", names[kind]));
+      limit = cycle + 400;
+      while (!ready_out[SLAVE] && cycle < limit) @(negedge clk);
+      check(ready_out[SLAVE] && dones[SLAVE].size() == 1
+              && cycle == dones[SLAVE][0] + READY_AFTER_DONE + 1,
+            $sformatf("%s: ready_out not in the second cycle after the done", names[kind]));
+      x = cycle;
+      inject(SYNC_START, 1, 10);
+      wait_cycles(4);
+      check(starts[SLAVE].size() == 1 && starts[SLAVE][0] == x + 1, $sformatf(
+            "%s: start not in the cycle after the start word", names[kind]));
+      check(
+          fetches[SLAVE].size() == 2 && fetches[SLAVE][1].cycle == x + 2
+            && fetches[SLAVE][1].page == 1'b1 && fetches[SLAVE][1].index == 8'd10,
+          $sformatf("%s: no fetch of the named event after the start", names[kind]));
+      inject(SYNC_STOP, 0, 0);
+      wait_idle(SLAVE);
+      check(halts[SLAVE].size() == 0 && stops[SLAVE].size() == 1, $sformatf(
+            "%s: %0d halts and %0d stops, expected a clean stop",
+            names[kind],
+            halts[SLAVE].size(),
+            stops[SLAVE].size()
+            ));
+      check(!ctrl[SLAVE].run && !halt_out[SLAVE], $sformatf(
+            "%s: not idle after the stop", names[kind]));
+      $display("word after prepare: %s, start at P + %0d, stop at P + %0d", names[kind],
+               starts[SLAVE].size() > 0 ? starts[SLAVE][0] - p : -1,
+               stops[SLAVE].size() > 0 ? stops[SLAVE][0] - p : -1);
+    end
+    mem[0][60] = make_desc(512, 0, 1'b0, 1'b0, 0, 10, 1'b1, 0);
+    finish_group(
+        "word in the cycle after a prepare word: prepare, start or stop halts in P + 2, none runs on");
+  endtask
+
   // A master and a slave wired together
   task automatic start_pair(int slave_latency, longint delay, int frame_first, int frames,
                             output longint prepare_cycle);
@@ -1490,6 +1581,7 @@ module tb_kdb_tx_sequencer;
     test_trigger_cut();
     test_halt_in_alone();
     test_slave_words();
+    test_word_after_prepare();
     test_pair_run();
     test_pair_halts();
     test_close_aborts();
