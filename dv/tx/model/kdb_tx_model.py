@@ -564,9 +564,12 @@ class TxModel:
                 self._pulse(cycle + 1, ("run_set",))
             return False
         self.ctrl_run = 0
-        if state == ARMED:
+
+        # Disarm, or abort a slave that is active by w + 1. A slave that is armed in w but
+        # already holds its first prepare word is active by then.
+        if state == ARMED and not judge["activating"]:
             self._pulse(cycle + 1, ("disarm",))
-        elif state == ACTIVE and not self.master:
+        elif state in (ARMED, ACTIVE) and not self.master:
             self._pulse(cycle + 1, ("abort",))
         return False
 
@@ -647,14 +650,12 @@ class TxModel:
                 self.prepare_from = cycle + self.prepare_delay - 1
                 if self.master:
                     self._wake(self.prepare_from)
+            elif kind == "disarm" and self.state == ARMED and self.prepared is not None:
+                # The clear goes first, so the prepare word that the slave holds finds it idle
+                self._halt(cycle, "sync")
             elif kind == "disarm" and self.state == ARMED:
                 self.state = IDLE
                 self.prepare_from = None
-            elif (kind == "disarm" and self.state == ACTIVE and not self.master
-                  and self.prepared is not None and self.prepared.fetch == cycle + 1
-                  and self.current is None):
-                # The clear meets the first prepare word, which then finds an idle slave
-                self._halt(cycle, "sync")
             elif kind == "abort" and (self.state != IDLE or self.halted_at == cycle):
                 self._halt(cycle, "abort")
             elif kind == "flip" and self.state != IDLE:
@@ -676,6 +677,12 @@ class TxModel:
         word = self.links["sync_out"] if self.master else sync_in
         if word and (not self.master or self.state != IDLE):
             self._receive(cycle, word)
+
+        # Make a slave active from the fetch of its first event, in P + 2. It is still armed in
+        # P + 1, so halt_in and the word of that cycle above were judged as armed.
+        if self.state == ARMED and self.prepared is not None and self.prepared.fetch == cycle + 1:
+            self.state = ACTIVE
+            self._wake(cycle + 1)
 
         # Start an event internally
         if self.state == ACTIVE and self.next_start == cycle + 3:
@@ -700,7 +707,7 @@ class TxModel:
 
         # Set the links of the next cycle
         if self.state == ARMED:
-            ready_next = 1
+            ready_next = int(self.prepared is None)
         elif self.state == ACTIVE:
             prepared = self.prepared
             ready_next = int(prepared is not None and prepared.ready is not None
@@ -747,7 +754,7 @@ class TxModel:
                 return
             prepared = self.prepared
             expected = {
-                SYNC_PREPARE: self.state == ARMED,
+                SYNC_PREPARE: self.state == ARMED and prepared is None,
                 SYNC_START: (self.state == ACTIVE and prepared is not None
                              and prepared.ready is not None and cycle >= prepared.ready),
                 SYNC_STOP: self.state == ACTIVE,
@@ -758,9 +765,9 @@ class TxModel:
         if command == SYNC_PREPARE:
             if self.master and not self.first_start_wait:
                 return
-            self.state = ACTIVE
             self.page_in_use = page
             self._prepare(cycle, page, index)
+            self._wake(cycle + 1)
         elif command == SYNC_START:
             self.starting = self.prepared
             self.start_frame_bit = frame
@@ -934,7 +941,8 @@ class TxModel:
 
     def snapshot(self):
         return {"running": self.running(), "state": self.state, "ctrl_run": self.ctrl_run,
-                "page_in_use": self.page_in_use, "fault": self.fault_sync}
+                "page_in_use": self.page_in_use, "fault": self.fault_sync,
+                "activating": self.state == ARMED and self.prepared is not None}
 
     # Read port traces
     def trace(self, name):

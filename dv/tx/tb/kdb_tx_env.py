@@ -162,16 +162,56 @@ class PortLog:
 
 
 # Replay the logged stimulus
-def replay(logs, **options):
+LINK_INPUTS = ("sync_in", "ready_in", "halt_in")
+
+
+class LoggedLinks(km.TxSystem):
+    """One instance whose sync_in, ready_in and halt_in follow its port log."""
+
+    def __init__(self, model, log):
+        super().__init__([model])
+        self.link_traces = [log.trace(name) for name in LINK_INPUTS]
+        for name, trace in zip(LINK_INPUTS, self.link_traces):
+            unknown = [cycle for cycle, value in trace if value == UNKNOWN]
+            if unknown:
+                raise ValueError(f"{name} is X or Z in cycle {unknown[0]}, the model cannot take it")
+
+        # Wake the model at every logged change and in every cycle of a word held on sync_in,
+        # since it otherwise steps only on its own events
+        for trace in self.link_traces:
+            for cycle, _ in trace:
+                model._wake(cycle)
+        words = self.link_traces[0]
+        for number, (cycle, value) in enumerate(words):
+            end = words[number + 1][0] if number + 1 < len(words) else cycle + 1
+            for held in range(cycle, end if value else cycle):
+                model._wake(held)
+
+    def _cycle(self, cycle):
+        self.models[0]._now = cycle
+        super()._cycle(cycle)
+
+    def _inputs(self, position):
+        cycle = self.models[position]._now
+        alone = super()._inputs(position)
+        values = [value_at(trace, cycle) for trace in self.link_traces]
+        return tuple(tied if value is None else value for value, tied in zip(values, alone))
+
+
+def replay(logs, links=False, **options):
     """A model system fed with the logs' resets, faults and accesses.
 
     logs is one PortLog or a list of them, one per instance, and instance n
-    of the system is the one of logs[n], with the straps its log shows.
+    of the system is the one of logs[n], with the straps its log shows. A
+    single instance has its links tied as used alone, unless links is set,
+    in which case it takes sync_in, ready_in and halt_in from its log.
     """
     logs = logs if isinstance(logs, (list, tuple)) else [logs]
-    models = [km.TxModel(position=log.changes["position"][0][1],
-                         master=log.changes["sync_master"][0][1], **options) for log in logs]
-    system = km.TxSystem(models)
+    models = [km.TxModel(position=log.changes["position"][-1][1],
+                         master=log.changes["sync_master"][-1][1], **options) for log in logs]
+    if links and len(logs) != 1:
+        raise ValueError(f"logged links replay one instance, {len(logs)} logs given")
+    system = LoggedLinks(models[0], logs[0]) if links else km.TxSystem(models)
     events = []
     for slot, log in enumerate(logs):
         rst = log.changes["rst_n"]
@@ -188,8 +228,8 @@ def replay(logs, **options):
     for _, _, slot, item in events:
         log = logs[slot]
         if item[0] == "reset":
-            straps = log.changes["position"]
-            models[slot].position = [value for cycle, value in straps if cycle <= item[2]][-1]
+            models[slot].position = value_at(log.changes["position"], item[2])
+            models[slot].master = bool(value_at(log.changes["sync_master"], item[2]))
             system.reset(slot, item[1], item[2])
         elif item[0] == "fault":
             system.hv_fault(slot, item[1], item[2])
@@ -368,8 +408,9 @@ class TxEnv:
                 self.log_skip = sum(1 for _ in handle)
         dut.rst_n.value = 1
         dut.hv_fault.value = 0
-        dut.position.value = self.position
-        dut.sync_master.value = self.master
+        power_up = get_sim_time("ps") == 0
+        if power_up:
+            self.strap()
         dut.sync_in.value = 0
         dut.ready_in.value = 1
         dut.halt_in.value = 0
@@ -384,10 +425,13 @@ class TxEnv:
         # Start the reset synchronizer as after a reset, so that no unit acts on a two-state
         # start value. Its own start value only sets how many edges the power-up window lasts,
         # and a four-state start leaves it unknown, which keeps the units' assertions off.
-        if get_sim_time("ps") == 0 and dut.u_dut.u_rst_sync.chain.value.is_resolvable:
-            dut.u_dut.u_rst_sync.chain.value = 3
+        # The synthesized netlist keeps no such name, so it starts from the simulator's values.
+        chain = getattr(getattr(dut, "u_dut", None), "u_rst_sync", None)
+        chain = getattr(chain, "chain", None)
+        if power_up and chain is not None and chain.value.is_resolvable:
+            chain.value = 3
             await Timer(50, unit="ps")
-            dut.u_dut.u_rst_sync.chain.value = 0
+            chain.value = 0
 
         # Pull rst_n low through a falling edge before the first clock edge
         dut.rst_n.value = 1
@@ -403,8 +447,16 @@ class TxEnv:
             lambda record: record.levelno >= logging.WARNING)
         self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "s_apb"), dut.clk)
         self.bus = TxBus(self.apb)
-        await ClockCycles(dut.clk, reset_cycles)
+
+        # Change the straps only from edge a + 1, once the block is in reset
+        await ClockCycles(dut.clk, 2)
+        self.strap()
+        await ClockCycles(dut.clk, reset_cycles - 2)
         await self.release()
+
+    def strap(self):
+        self.dut.position.value = self.position
+        self.dut.sync_master.value = self.master
 
     async def release(self):
         """Raise rst_n after an edge and wait until the block has left reset."""
@@ -462,17 +514,23 @@ def logged_memory(log, upto):
     return memory
 
 
-def fit_ready_delays(log):
+def fit_ready_delays(log, link="sync_out"):
     """Cycles from each fetch to its delays, per mode, from ready_out.
 
-    A word in cycle c names an event fetched in c + 2, and ready_out rises
-    in the cycle after its delays are ready.
+    A word in cycle c on link names an event fetched in c + 2, and ready_out
+    rises in the cycle after its delays are ready.
     """
     rises = [cycle for cycle, value in log.trace("ready_out") if value == 1]
-    words = [(cycle, km.sync_fields(word)) for cycle, word in log.words("sync_out")]
+    words = [(cycle, km.sync_fields(word)) for cycle, word in log.words(link)]
     seen = {}
     for number, (cycle, (command, _, page, index)) in enumerate(words):
         if command not in (km.SYNC_PREPARE, km.SYNC_START):
+            continue
+
+        # Skip a word in the cycle after a prepare word. It must halt a slave, and a design that
+        # takes it instead would otherwise skew the latency of the correct cases.
+        previous = words[number - 1] if number else None
+        if previous and previous[0] == cycle - 1 and previous[1][0] == km.SYNC_PREPARE:
             continue
         limit = words[number + 1][0] if number + 1 < len(words) else log.last_cycle + 1
         rise = next((r for r in rises if cycle < r <= limit), None)
@@ -496,18 +554,24 @@ def fit_ready_delays(log):
     return delays, problems
 
 
-def model_check(log, say, view=None, **options):
+def model_check(log, say, view=None, links=False, **options):
     """Replay a whole log on the model and list every difference.
 
     The two latencies that the specification leaves open (the prepare word
     after the run request, and the delays after a fetch, per mode) are taken
     from the log, after checking them against the specified bounds. view, when
     given, turns the model instance into the ports that the test expects, for
-    a rule of the specification that the model does not follow.
+    a rule of the specification that the model does not follow. links feeds
+    the logged sync_in, ready_in and halt_in to the model. A slave replayed
+    that way takes its words from sync_in and has no prepare word of its own
+    to time.
     """
     problems = []
-    timing = first_run_timing(log)
-    if timing is None:
+    slave = links and not log.changes["sync_master"][-1][1]
+    timing = None if slave else first_run_timing(log)
+    if slave:
+        say(f"slave replayed with its logged links, {len(log.words('sync_in'))} words on sync_in")
+    elif timing is None:
         problems.append("the log holds no run with a prepare and a start word")
     else:
         say(f"first run: CTRL.run written in cycle {timing.run_write}, prepare word in cycle "
@@ -517,11 +581,11 @@ def model_check(log, say, view=None, **options):
             problems.append(f"prepare word in cycle w + {timing.prepare - timing.run_write}, "
                             f"the model assumes w + {km.PREPARE_DELAY + 1}")
         options.setdefault("prepare_delay", timing.prepare - timing.run_write - 1)
-    delays, fit_problems = fit_ready_delays(log)
+    delays, fit_problems = fit_ready_delays(log, "sync_in" if slave else "sync_out")
     problems += fit_problems
     say(f"delays ready after the fetch, cycles per mode (0 focused, 1 plane wave): {delays}")
     options.setdefault("ready_delay", {mode: delays.get(mode, km.READY_DELAY) for mode in (0, 1)})
-    system, apb_problems = replay(log, **options)
+    system, apb_problems = replay(log, links=links, **options)
     problems += apb_problems
     # Compare from the first cycle in reset, since the ports hold the earlier test's values
     # (or X at power-up) until then

@@ -1,5 +1,7 @@
 """Four instances, one master, on a 256-element linear probe."""
 
+import os
+import random
 from dataclasses import dataclass, field, replace
 
 import cocotb
@@ -1047,3 +1049,381 @@ async def chain_reset_pulse_no_edge_samples(dut):
                           f"halt_out {halt_out >> instance & 1}, expected no halt")
     await finish(env, [("reset pulses", problems), ("fire times", fire), ("end of the run", others),
                        ("ports of the four instances against the model", differences)], model=False)
+
+
+# Run writes that meet the rise of the hv_fault level: case, instance written, instances armed
+# before it, and whether a first level ends just before the meeting
+MEETINGS = (("a", 1, (0, 2, 3), False), ("b", 0, (1, 2, 3), False), ("c", 0, (1, 2, 3), True))
+MEETING_FRAME_FIRST = 1
+MEETING_SETTLE = 40
+HALT_CAUSES = 7
+
+
+@dataclass
+class Meeting:
+    label: str
+    target: int
+    armed: tuple
+    events: dict = None
+    pulses: list = field(default_factory=list)
+    driven: list = field(default_factory=list)
+    level: list = field(default_factory=list)
+    w: int = 0
+    write: object = None
+    status: object = None
+    before: list = None
+    after: list = None
+    logs: list = None
+    start: int = 0
+    end: int = 0
+
+
+def low_phase(generator):
+    """Delay from the falling edge of clk to the rise of a pulse, and its width, in ps."""
+    after = generator.randrange(50, 600)
+    return after, generator.randrange(50, CLOCK_PS // 2 - 100 - after)
+
+
+def level_of(cycles):
+    """(cycle, value) changes of the synchronized level for pulses within the given cycles."""
+    changes = [(0, 0)]
+    for cycle, kind in km.fault_timeline([(pulse, pulse) for pulse in cycles]):
+        if kind in ("fault_on", "fault_off"):
+            changes.append((cycle, int(kind == "fault_on")))
+    return changes
+
+
+async def fault_pulse(env, instance, cycle, after_ps, width_ps):
+    """Pulse hv_fault in the low phase of cycle and return the times and clk levels of its edges.
+
+    The pulse is placed from the falling edge of clk, because each test starts its own clock and
+    the edges need not fall on whole periods of simulated time.
+    """
+    await env.wait_until(cycle)
+    await FallingEdge(env.dut.clk)
+    await Timer(after_ps, unit="ps")
+    rise = (int(get_sim_time("ps")), int(env.dut.clk.value))
+    env.set_fault(instance, 1)
+    await Timer(width_ps, unit="ps")
+    fall = (int(get_sim_time("ps")), int(env.dut.clk.value))
+    env.set_fault(instance, 0)
+    return rise, fall
+
+
+async def run_write_then_status(env, instance, setup):
+    """A write of 1 to CTRL.run set up in setup, and a STATUS read set up right after it."""
+    if setup <= env.cycle():
+        raise ValueError(f"setup cycle {setup} not after cycle {env.cycle()}")
+    port = env.ports[instance]
+    await env.lock.acquire()
+    try:
+        await env.wait_until(setup)
+        write = await port.access(rm.address("CTRL"), True, 1, aligned=True, serial=False)
+        status = await port.access(rm.address("STATUS"), False, aligned=True, serial=False)
+    finally:
+        env.lock.release()
+    env.results += [write, status]
+    return write, status
+
+
+async def halt_registers(env):
+    """FLAGS, CTRL, STATUS, HALT_EVENT and every HALTS counter of the four instances."""
+    values = []
+    for instance in range(INSTANCES):
+        entry = {name: await env.read(instance, name)
+                 for name in ("FLAGS", "CTRL", "STATUS", "HALT_EVENT")}
+        entry["HALTS"] = [await env.read(instance, "HALTS", cause) for cause in range(HALT_CAUSES)]
+        values.append(entry)
+    return values
+
+
+async def meet_fault_level(env, generator, label, target, armed, level_first):
+    """Arm the instances in armed, then write CTRL.run on target in the cycle w before the level
+    rises. With level_first, a first pulse raises a level and the meeting pulse comes in its last
+    cycle."""
+    say = env.say
+    meeting = Meeting(label, target, armed)
+    problems = []
+    await env.start()
+    meeting.start = env.test_start
+    meeting.events = await load(env)
+    env.host.run(page=0, frame_first=MEETING_FRAME_FIRST, frames=1, irq_mask=ALL_FLAGS,
+                 start=False)
+    await env.drain()
+
+    # Arm the others and check every state before the meeting
+    for instance in armed:
+        await env.write(instance, "CTRL", 1)
+    await env.wait(4)
+    meeting.before = await halt_registers(env)
+    for instance, values in enumerate(meeting.before):
+        status = rm.unpack("STATUS", values["STATUS"])
+        want = int(instance in armed)
+        if (status["running"], status["armed"]) != (want, want) or values["FLAGS"]:
+            problems.append(f"instance {instance} before the meeting: STATUS {status}, FLAGS "
+                            f"{flag_names(values['FLAGS'])}, expected armed {want} and no flag")
+
+    # Plan the pulses from the model's level rules, so that w + 1 opens the last level
+    cycles = [env.cycle() + 12]
+    if level_first:
+        fall = next(cycle for cycle, value in level_of(cycles)[1:] if value == 0)
+        cycles.append(fall - 1)
+    meeting.level = level_of(cycles)
+    meeting.w = w = [cycle for cycle, value in meeting.level if value][-1] - 1
+    planned = [value_at(meeting.level, cycle) for cycle in (w, w + 1, w + 2)]
+    if planned != [0, 1, 0 if level_first else 1]:
+        problems.append(f"the model's level in w, w + 1 and w + 2 is {planned}, the pulses do not "
+                        f"give the meeting")
+    meeting.pulses = [(cycle, *low_phase(generator)) for cycle in cycles]
+    say(f"case {label}: instance {target} written with instances {list(armed)} armed, pulses "
+        f"(cycle, ps after the falling edge, width ps) {meeting.pulses}, w = {w}, model level "
+        f"{meeting.level[1:]}")
+
+    # Pulse and write together
+    tasks = [cocotb.start_soon(fault_pulse(env, target, *pulse)) for pulse in meeting.pulses]
+    meeting.write, meeting.status = await run_write_then_status(env, target, w - 2)
+    meeting.driven = [await task for task in tasks]
+    say(f"case {label}: write pready in {meeting.write.done}, pslverr "
+        f"{int(meeting.write.error)}, STATUS sampled in {meeting.status.setup + 1} "
+        f"{rm.unpack('STATUS', meeting.status.rdata)}")
+
+    # Let the run play out when it goes ahead
+    if level_first:
+        frame = [meeting.events[(0, index)] for index in (MEETING_FRAME_FIRST, 2)]
+        await env.wait(sum(setup.fields["pri"] * (setup.fields["repeats"] + 1)
+                           for setup in frame) + 800)
+    else:
+        await env.wait(MEETING_SETTLE)
+    meeting.after = await halt_registers(env)
+    meeting.logs = await env.port_logs()
+    meeting.end = max(log.last_cycle for log in meeting.logs)
+    for instance, log in enumerate(meeting.logs):
+        links = {name: [(f"w + {cycle - w}", value) for cycle, value in log.trace(name)
+                        if w < cycle <= w + MEETING_SETTLE]
+                 for name in ("ready_out", "halt_out", "halt_in")}
+        values = meeting.after[instance]
+        say(f"case {label}: instance {instance} {links}, FLAGS {flag_names(values['FLAGS'])}, "
+            f"HALTS {values['HALTS']}")
+
+    # Check where the pulses landed
+    for (cycle, _, _), (rise, fall) in zip(meeting.pulses, meeting.driven):
+        landed = (rise[0] // CLOCK_PS, fall[0] // CLOCK_PS, rise[1], fall[1])
+        if landed != (cycle, cycle, 0, 0):
+            problems.append(f"pulse planned in cycle {cycle} rose in cycle {landed[0]} with clk "
+                            f"{landed[2]} and fell in cycle {landed[1]} with clk {landed[3]}")
+    for instance, log in enumerate(meeting.logs):
+        edges = [edge for edge in log.fault_edges if edge[0] >= meeting.start]
+        expected = []
+        if instance == target:
+            for rise, fall in meeting.driven:
+                expected += [(*divmod(rise[0], CLOCK_PS), 1), (*divmod(fall[0], CLOCK_PS), 0)]
+        if edges != expected:
+            problems.append(f"instance {instance}: hv_fault changes (cycle, ps, level) {edges} "
+                            f"in the log, driven {expected}")
+    taken = [pulse for pulse in meeting.logs[target].fault_pulses() if pulse[0] >= meeting.start]
+    if taken != [(cycle, cycle) for cycle in cycles]:
+        problems.append(f"pulses {taken} reach the model, planned within cycles {cycles}")
+
+    # Compare every port and APB answer with the model
+    _, differences = env.check_model(meeting.logs, require_run=False)
+    problems += [f"model: {line}" for line in differences]
+    problems += env.failed_writes
+    env.failed_writes = []
+    return meeting, problems
+
+
+def changes_after(trace, cycle):
+    return [(at, value) for at, value in trace if at > cycle]
+
+
+def link_changes(meeting, instance, name, expected, before):
+    """A link output that holds before in w and then changes exactly as expected."""
+    trace = meeting.logs[instance].trace(name)
+    w = meeting.w
+    seen = changes_after(trace, w)
+    if value_at(trace, w) != before or seen != expected:
+        relative = [(f"w + {cycle - w}", value) for cycle, value in seen]
+        return [f"case {meeting.label}: instance {instance} {name} {value_at(trace, w)} in w, "
+                f"then {relative}; expected {before}, then "
+                f"{[(f'w + {cycle - w}', value) for cycle, value in expected]}"]
+    return []
+
+
+def halts_added(meeting, instance):
+    return [after - before for before, after in zip(meeting.before[instance]["HALTS"],
+                                                     meeting.after[instance]["HALTS"])]
+
+
+def halted_once(meeting, instance, flag, event):
+    """FLAGS, HALTS, HALT_EVENT, CTRL and STATUS of an instance that halted once, for flag."""
+    problems = []
+    name = f"case {meeting.label}: instance {instance}"
+    values = meeting.after[instance]
+    added = halts_added(meeting, instance)
+    wanted = [int(cause == km.FLAG[flag]) for cause in range(HALT_CAUSES)]
+    recorded = rm.unpack("HALT_EVENT", values["HALT_EVENT"])
+    status = rm.unpack("STATUS", values["STATUS"])
+    if values["FLAGS"] != flag_bits(flag):
+        problems.append(f"{name}: FLAGS {flag_names(values['FLAGS'])}, expected ['{flag}']")
+    if added != wanted:
+        problems.append(f"{name}: HALTS went up by {added}, expected {wanted}")
+    if ((recorded["valid"], recorded["cause"], recorded["page"], recorded["index"])
+            != (1, km.FLAG[flag], *event)):
+        problems.append(f"{name}: HALT_EVENT {recorded}, expected cause {km.FLAG[flag]} on page "
+                        f"{event[0]} index {event[1]}")
+    if values["CTRL"] & 1 or status["running"]:
+        problems.append(f"{name}: CTRL.run {values['CTRL'] & 1}, STATUS.running "
+                        f"{status['running']} after the halt")
+    return problems
+
+
+def not_halted(meeting, instance, flags, running, ctrl):
+    """FLAGS, HALTS, HALT_EVENT, CTRL and STATUS of an instance that did not halt."""
+    problems = []
+    name = f"case {meeting.label}: instance {instance}"
+    values = meeting.after[instance]
+    added = halts_added(meeting, instance)
+    recorded = rm.unpack("HALT_EVENT", values["HALT_EVENT"])
+    status = rm.unpack("STATUS", values["STATUS"])
+    if values["FLAGS"] != flags:
+        problems.append(f"{name}: FLAGS {flag_names(values['FLAGS'])}, expected "
+                        f"{flag_names(flags)}")
+    if any(added) or recorded["valid"]:
+        problems.append(f"{name}: HALTS went up by {added}, HALT_EVENT {recorded}, expected no "
+                        f"halt")
+    if (status["running"], status["armed"], values["CTRL"] & 1) != (running, running, ctrl):
+        problems.append(f"{name}: STATUS {status}, CTRL.run {values['CTRL'] & 1}, expected "
+                        f"running and armed {running}, CTRL.run {ctrl}")
+    return problems
+
+
+def run_write_armed(meeting, fault):
+    """The write completes in w, and STATUS sampled in w + 2 shows the instance armed."""
+    problems = []
+    w = meeting.w
+    write = meeting.write
+    status = rm.unpack("STATUS", meeting.status.rdata)
+    if write.done != w or write.error:
+        problems.append(f"case {meeting.label}: run write pready in {write.done}, pslverr "
+                        f"{int(write.error)}, expected w = {w} without an error")
+    seen = (meeting.status.setup + 1 - w, status["running"], status["armed"], status["fault"])
+    if seen != (2, 1, 1, fault):
+        problems.append(f"case {meeting.label}: STATUS sampled in w + {seen[0]} reads {status}, "
+                        f"expected running and armed in w + 2 with fault {fault}")
+    return problems
+
+
+def words_after(meeting):
+    return [(cycle, word) for cycle, word in meeting.logs[0].words("sync_out")
+            if cycle > meeting.w]
+
+
+def halt_in_seen(meeting, instance, cycle):
+    if value_at(meeting.logs[instance].trace("halt_in"), cycle) != 1:
+        return [f"case {meeting.label}: instance {instance} halt_in low in w + "
+                f"{cycle - meeting.w}, the check that it is not acted on is void"]
+    return []
+
+
+def nothing_driven(meeting):
+    fired = any_drive(meeting.logs, meeting.start, meeting.end + 1)
+    active = [instance for instance, log in enumerate(meeting.logs)
+              if any(value for cycle, value in log.trace("tx_active") if cycle >= meeting.start)]
+    if fired or active:
+        return [f"case {meeting.label}: {len(fired)} elements driven, tx_active high on {active}"]
+    return []
+
+
+def check_slave_meeting(meeting):
+    """Slave 1 halts for the fault in w + 2, the master after its prepare word, slaves 2 and 3
+    when they are active."""
+    w = meeting.w
+    prepare = w + 3
+    problems = run_write_armed(meeting, fault=1)
+    problems += link_changes(meeting, 1, "ready_out", [(w + 2, 1), (w + 3, 0)], before=0)
+    problems += link_changes(meeting, 1, "halt_out", [(w + 3, 1)], before=0)
+    problems += halted_once(meeting, 1, "hv_fault", (0, 0))
+
+    # Check the master's prepare word and its halt in P + 1
+    word = km.sync_word(km.SYNC_PREPARE, 0, MEETING_FRAME_FIRST)
+    if words_after(meeting) != [(prepare, word)]:
+        problems.append(f"case a: master words after w {words_after(meeting)}, expected the "
+                        f"prepare word 0x{word:03x} in w + 3 alone")
+    problems += link_changes(meeting, 0, "halt_out", [(prepare + 2, 1)], before=0)
+    problems += halted_once(meeting, 0, "halt_in", (0, 0))
+
+    # Check slaves 2 and 3, armed in P and P + 1 and active from P + 2
+    for instance in (2, 3):
+        problems += halt_in_seen(meeting, instance, prepare)
+        problems += link_changes(meeting, instance, "ready_out", [(prepare + 1, 0)], before=1)
+        problems += link_changes(meeting, instance, "halt_out", [(prepare + 4, 1)], before=0)
+        problems += halted_once(meeting, instance, "halt_in", (0, MEETING_FRAME_FIRST))
+    return problems + nothing_driven(meeting)
+
+
+def check_master_meeting(meeting):
+    """The master halts for the fault in w + 2 and sends no word, the armed slaves stay armed."""
+    w = meeting.w
+    problems = run_write_armed(meeting, fault=1)
+    problems += link_changes(meeting, 0, "ready_out", [(w + 2, 1), (w + 3, 0)], before=0)
+    problems += link_changes(meeting, 0, "halt_out", [(w + 3, 1)], before=0)
+    problems += halted_once(meeting, 0, "hv_fault", (0, 0))
+    if words_after(meeting):
+        problems.append(f"case b: master words after w {words_after(meeting)}, expected none")
+    for instance in (1, 2, 3):
+        problems += halt_in_seen(meeting, instance, w + 3)
+        problems += link_changes(meeting, instance, "ready_out", [], before=1)
+        problems += link_changes(meeting, instance, "halt_out", [], before=0)
+        problems += not_halted(meeting, instance, 0, running=1, ctrl=1)
+    return problems + nothing_driven(meeting)
+
+
+def check_one_cycle_level(env, meeting):
+    """The master armed in w + 2 does not halt, and its run plays one frame and stops."""
+    w = meeting.w
+    problems = run_write_armed(meeting, fault=0)
+    ready = [value_at(meeting.logs[0].trace("ready_out"), cycle) for cycle in (w + 1, w + 2)]
+    if ready != [0, 1]:
+        problems.append(f"case c: master ready_out {ready} in w + 1 and w + 2, expected [0, 1]")
+    for instance in range(INSTANCES):
+        problems += link_changes(meeting, instance, "halt_out", [], before=0)
+        flags = flag_bits("stopped", "hv_fault") if instance == 0 else flag_bits("stopped")
+        problems += not_halted(meeting, instance, flags, running=0, ctrl=0)
+
+    # Check the prepare word in w + 3 and the events of the frame
+    words = words_after(meeting)
+    word = km.sync_word(km.SYNC_PREPARE, 0, MEETING_FRAME_FIRST)
+    if not words or words[0] != (w + 3, word):
+        problems.append(f"case c: first master word after w {words[:1]}, expected the prepare "
+                        f"word 0x{word:03x} in w + 3")
+    started, fire = check_plays(env, meeting.logs, meeting.events, w, meeting.end)
+    order = [(page, index) for _, page, index in started]
+    if order != [(0, MEETING_FRAME_FIRST), (0, 2)]:
+        problems.append(f"case c: play order {order}, expected [(0, 1), (0, 2)]")
+    stops = [cycle for cycle, value in words if km.sync_fields(value)[0] == km.SYNC_STOP]
+    if len(stops) != 1 or not started or stops[0] < started[-1][0]:
+        problems.append(f"case c: stop words in {stops}, expected one after the last start")
+    if not any(value for cycle, value in meeting.logs[0].trace("tx_active") if cycle > w):
+        problems.append("case c: tx_active of the master never rose, the run did not fire")
+    return problems + fire
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def chain_run_write_meets_fault_level(dut):
+    """CTRL.run written in the cycle before the hv_fault level rises, on slave 1 and on the master,
+    and on the master between two levels, the second one cycle long."""
+    env = ChainEnv(dut)
+    seed = int(os.environ.get("KDB_SEED", "1"))
+    generator = random.Random(seed)
+    env.say(f"seed {seed}: pulse phases drawn in the low phase of clk")
+    checks = {"a": check_slave_meeting, "b": check_master_meeting,
+              "c": lambda meeting: check_one_cycle_level(env, meeting)}
+    sections = []
+    for label, target, armed, level_first in MEETINGS:
+        meeting, problems = await meet_fault_level(env, generator, label, target, armed,
+                                                   level_first)
+        problems += checks[label](meeting)
+        env.say(f"case {label}: {len(problems)} problems")
+        sections.append((f"case {label}, run write on instance {target} meeting the level",
+                         problems))
+    await finish(env, sections, model=False)

@@ -1,5 +1,7 @@
 """Register file, timeline, pages, halts, links and reset of the model."""
 
+import pytest
+
 import kdb_tx_model as km
 from kdb_tx_model import rm
 
@@ -431,6 +433,129 @@ def test_clear_on_armed_slave_meeting_the_first_prepare_word_halts_for_sync():
         assert slave.halts == [(prepare + max(reach, 1), expected)], reach
         assert all(model.halts for model in system.models), reach
         assert not any(model.starts for model in system.models), reach
+
+
+PREPARE_AT = 100
+PREPARED_INDEX = 5
+
+
+class PlayedLink(km.TxSystem):
+    """A lone slave whose sync_in and halt_in the test plays.
+
+    The prepare word for page 0 index PREPARED_INDEX comes in cycle
+    PREPARE_AT and the word second in the cycle after it. halt_in is high
+    from first up to end (None holds it), and first None keeps it low.
+    """
+
+    def __init__(self, first=None, end=None, second=0):
+        super().__init__([km.TxModel(position=1, master=False, ready_delay=90)])
+        self.halt_in = (first, end)
+        self.words = {PREPARE_AT: km.sync_word(km.SYNC_PREPARE, 0, PREPARED_INDEX),
+                      PREPARE_AT + 1: second}
+        self.now = 0
+
+    def _cycle(self, cycle):
+        self.now = cycle
+        super()._cycle(cycle)
+
+    def _inputs(self, position):
+        first, end = self.halt_in
+        halt = int(first is not None and first <= self.now and (end is None or self.now < end))
+        return self.words.get(self.now, 0), 1, halt
+
+
+def armed_slave_on_played_link(first=None, end=None, second=0):
+    system = PlayedLink(first, end, second)
+    slave = system.models[0]
+    system.reset(0, 0, 4)
+    bus = system.bus(0)
+    bus.idle(8)
+
+    # Commit a good event and arm the slave before the word
+    for word, value in enumerate(km.pack_descriptor(mode=1, pri=1000)):
+        assert bus.write(rm.table_address("DESC", word), value)
+    assert bus.write(rm.address("COMMIT"), rm.pack("COMMIT", index=PREPARED_INDEX, page=0))
+    assert bus.write(rm.address("CTRL"), 1)
+    system.run_until(PREPARE_AT)
+    assert slave.state == km.ARMED
+
+    # Step the slave in every cycle around the word
+    for cycle in range(PREPARE_AT, PREPARE_AT + 8):
+        slave._wake(cycle)
+    return system, slave
+
+
+def test_slave_ignores_halt_in_in_the_cycle_after_the_prepare_word():
+    system, slave = armed_slave_on_played_link(PREPARE_AT + 1, PREPARE_AT + 2)
+    system.run_until(PREPARE_AT + 300)
+    fetch = PREPARE_AT + 2
+    assert slave.halts == []
+    assert slave.state == km.ACTIVE
+    assert value_at(slave.trace("ready_out"), PREPARE_AT) == 1
+    assert value_at(slave.trace("ready_out"), PREPARE_AT + 1) == 0
+    assert (fetch + 90 + 1, 1) in slave.trace("ready_out")
+
+
+def test_slave_halts_on_halt_in_held_from_the_cycle_after_the_prepare_word():
+    system, slave = armed_slave_on_played_link(PREPARE_AT + 1, None)
+    system.run_until(PREPARE_AT + 300)
+    assert slave.halts == [(PREPARE_AT + 3, "halt_in")]
+    assert (PREPARE_AT + 4, 1) in slave.trace("halt_out")
+    assert slave.halt_event == PREPARED_INDEX | km.FLAG["halt_in"] << 12 | 1 << 15
+
+
+SECOND_WORDS = {
+    "prepare_same": km.sync_word(km.SYNC_PREPARE, 0, PREPARED_INDEX),
+    "prepare_other": km.sync_word(km.SYNC_PREPARE, 0, PREPARED_INDEX + 1),
+    "start": km.sync_word(km.SYNC_START, 0, PREPARED_INDEX + 1, frame=1),
+    "stop": km.sync_word(km.SYNC_STOP),
+}
+
+
+@pytest.mark.parametrize("name", SECOND_WORDS)
+def test_slave_halts_on_any_word_in_the_cycle_after_the_prepare_word(name):
+    system, slave = armed_slave_on_played_link(second=SECOND_WORDS[name])
+    system.run_until(PREPARE_AT + 300)
+    assert slave.halts == [(PREPARE_AT + 2, "sync")]
+    assert slave.flags == 1 << km.FLAG["sync"]
+    assert slave.halt_count[km.FLAG["sync"]] == 1 and sum(slave.halt_count) == 1
+    assert slave.halt_event == PREPARED_INDEX | km.FLAG["sync"] << 12 | 1 << 15
+    assert value_at(slave.trace("halt_out"), PREPARE_AT + 2) == 0
+    assert value_at(slave.trace("halt_out"), PREPARE_AT + 3) == 1
+    assert slave.state == km.IDLE and slave.ctrl_run == 0
+    assert not slave.starts and not slave.stops
+    assert all(len(changes) == 1 for changes in slave.element_changes())
+
+
+def test_slave_without_a_second_word_fetches_and_readies_the_prepared_event():
+    system, slave = armed_slave_on_played_link()
+    system.run_until(PREPARE_AT + 300)
+    assert slave.halts == [] and slave.flags == 0
+    assert slave.state == km.ACTIVE
+    assert (slave.prepared.page, slave.prepared.index) == (0, PREPARED_INDEX)
+    assert slave.prepared.fetch == PREPARE_AT + 2
+    assert slave.prepared.ready == PREPARE_AT + 2 + 90
+
+
+def test_slave_reads_armed_up_to_the_cycle_after_the_prepare_word():
+    for after, armed in ((1, 1), (2, 0)):
+        system, buses, host = four()
+        host.waveform(0, "pulse", f_mhz=5.0, cycles=1)
+        host.event(geom="linear", pitch_mm=0.3, elements=256, c_mps=1540.0, mode="plane",
+                   steer_deg=0.0, pri=1000, index=0)
+        host.run(frames=1, start=False)
+        for position in (1, 2, 3):
+            assert buses[position].write(rm.address("CTRL"), 1)
+        buses[0].until(max(bus.cycle for bus in buses))
+        assert buses[0].write(rm.address("CTRL"), 1)
+        prepare = buses[0].cycle - 1 + 3
+
+        # Sample STATUS of slave 1 in P + after
+        buses[1].until(prepare + after - 1)
+        status = rm.unpack("STATUS", read(buses[1], "STATUS"))
+        assert (prepare, km.sync_word(km.SYNC_PREPARE)) in system.models[0].trace("sync_out")
+        assert (status["running"], status["armed"]) == (1, armed), after
+        assert value_at(system.models[1].trace("ready_out"), prepare + after) == 0, after
 
 
 def test_busy_halt_clamps_the_run_of_the_earlier_event():
