@@ -34,16 +34,16 @@ resolution of one clock, 2.5 ns. ``rst_n`` clears ``tx_p``, ``tx_n`` and
 ``tx_active`` at once through the asynchronous clear of the fault clamp (see
 `High-voltage fault`_), without a clock edge and with the clock stopped.
 Everything else sees ``rst_n`` through a two-stage synchronizer in both
-directions, so every other register and every other output changes only at
-a rising edge of ``clk``, and the clock must run for the rest of the block
-to reset. With ``rst_n`` first sampled low at edge a, the inputs sampled at
+directions, so every other register and every other output changes only at a
+rising edge of ``clk``, and the clock must run for the rest of the block to
+reset. With ``rst_n`` first sampled low at edge a, the inputs sampled at
 edge a are the last that the block acts on, and the block is in reset from
-edge a + 1. With ``rst_n`` first sampled high at
-edge r, the inputs sampled at edge r + 2 are the first that the block acts
-on, so the cycle that ends at edge r + 2 is the first cycle after reset. A
-low pulse of ``rst_n`` that no rising edge samples clears the pulser outputs
-and ``tx_active`` until the clamp's clear is released and has no other
-effect. After power-up the other outputs are undefined until edge a + 1.
+edge a + 1. With ``rst_n`` first sampled high at edge r, the inputs sampled
+at edge r + 2 are the first that the block acts on, so the cycle that ends
+at edge r + 2 is the first cycle after reset. A low pulse of ``rst_n`` that
+no rising edge samples clears the pulser outputs and ``tx_active`` until the
+clamp's clear is released and has no other effect. After power-up the other
+outputs are undefined until edge a + 1.
 
 While the block is in reset, from edge a + 1 up to edge r + 2:
 
@@ -296,11 +296,11 @@ The master, once armed, waits for a cycle in which ``ready_in`` is high and
 ``halt_in`` is low. It sends the prepare word for the event at index
 ``FRAME_FIRST`` of page ``PAGE`` in the next cycle P (the word is on
 ``sync_out`` in cycle P) and is active from P. The master and every slave
-fetch that descriptor in cycle P + 2, check it and compute its delays. A slave drops
-``ready_out`` by cycle P + 2 and raises it again when its delays are ready.
-The master sends the first start word in cycle T_0 − 4, where T_0 − 5 is
-the first cycle at or after P + 3 in which its own delays are ready,
-``ready_in`` is high and ``halt_in`` is low.
+fetch that descriptor in cycle P + 2, check it and compute its delays. A
+slave drops ``ready_out`` by cycle P + 2 and raises it again when its delays
+are ready. The master sends the first start word in cycle T_0 − 4, where
+T_0 − 5 is the first cycle at or after P + 3 in which its own delays are
+ready, ``ready_in`` is high and ``halt_in`` is low.
 
 After that, for every event k:
 
@@ -692,10 +692,10 @@ event's aperture) so that every τ_i is at least zero:
 rounded up to the 2^-14 grid. The smallest such t_ref makes the earliest
 element fire at T_k. Because t_ref is unsigned, a plane wave for which
 a·x_i + b·z_i is positive over the whole aperture takes t_ref = 0, and its
-earliest element then fires at T_k plus the smallest of those terms. The largest path of the specified geometries (convex
-radius up to 80 mm, 256 elements, focus up to 200 mm at ±45°) is about
-230 mm, or 65,714 clocks at 1,400 m/s, which t_ref holds. A delay spread
-above 65,535 clocks saturates.
+earliest element then fires at T_k plus the smallest of those terms. The
+largest path of the specified geometries (convex radius up to 80 mm, 256
+elements, focus up to 200 mm at ±45°) is about 230 mm, or 65,714 clocks at
+1,400 m/s, which t_ref holds. A delay spread above 65,535 clocks saturates.
 
 Overrun check
 ~~~~~~~~~~~~~
@@ -773,9 +773,10 @@ A word is present for one cycle. Between words, and on a slave always,
    * - Command
      - What a slave does
    * - Prepare
-     - Expected only while armed. The slave becomes active, fetches the
-       named event, checks it and computes its delays, and raises
-       ``ready_out`` when they are ready.
+     - Expected only while armed, and not in the cycle after another
+       prepare word. The slave is active from the second cycle after the
+       word, in which it fetches the named event. It checks the event,
+       computes its delays and raises ``ready_out`` when they are ready.
    * - Start
      - Expected only while active with the delays ready. The slave starts
        the prepared event internally in the next cycle, so the event
@@ -806,6 +807,7 @@ A halt is decided in some cycle h (see `Errors`_). In every case:
 * ``halt_out`` is high from h + 1 until the next successful write of 1 to
   ``CTRL.run``,
 * ``CTRL.run`` reads 0 and ``STATUS.running`` reads 0 from h + 1,
+* a master sends no sync word from h + 1,
 * every element is clamped and ``tx_active`` is low from cycle h + 3, or
   from j + 2 when the instance saw ``halt_in`` high in a cycle j of h − 1
   or h (see below),
@@ -826,12 +828,13 @@ while ``halt_in`` is high.
 Because ``halt_out`` is high in reset, a reset of one instance alone halts
 the other active instances. The reset instance clamps at once, when
 ``rst_n`` falls between edges a − 1 and a, and raises ``halt_out`` at edge
-a + 1. The others halt through ``halt_in`` and clamp from edge a + 3, so
-an event in flight is cut short 3 to 4 cycles earlier in the reset
-instance. No later event fires. A reset master also sends no further word
-from a + 1, and a slave reset alone has ``ready_out`` low, so the master
-cannot start a new run without it. After the reset you reload the reset instance's tables and registers, clear
-the flags of the others, and start again as in `Loading a run`_.
+a + 1. The others halt through ``halt_in`` and clamp from edge a + 3, so an
+event in flight is cut short 3 to 4 cycles earlier in the reset instance. No
+later event fires. A reset master also sends no further word from a + 1, and
+a slave reset alone has ``ready_out`` low, so the master cannot start a new
+run without it. After the reset you reload the reset instance's tables and
+registers, clear the flags of the others, and start again as in
+`Loading a run`_.
 
 Errors
 ------
@@ -866,8 +869,9 @@ Errors
      -
      - That element clamped for the rest of the event
      - ``on_time``
-   * - ``hv_fault`` while armed, active or stopping
-     - the first cycle of the synchronized level
+   * - Synchronized ``hv_fault`` level high while armed, active or
+       stopping
+     - the first such cycle
      - Outputs cleared at once, then the halt (see `High-voltage fault`_)
      - ``hv_fault``
    * - ``halt_in`` while active or stopping, high in cycle j
@@ -932,14 +936,15 @@ you need, and set ``CTRL.run`` again on every instance as for a new run.
 High-voltage fault
 ------------------
 
-``hv_fault`` asserts the asynchronous clear of the 128 pulser flops and the
-``tx_active`` flop directly, so every element is clamped and ``tx_active``
-falls at once, without a clock edge and with the clock stopped. The input
-also sets a catch flop asynchronously, and a two-flop synchronizer takes the
-synchronized level (``STATUS.fault``) from that flop. A pulse of any width is
-therefore caught, including one that ends before the next rising edge of
-``clk``. The catch flop is cleared synchronously at a rising edge at which
-``hv_fault`` is low and the synchronized level is already high.
+``hv_fault`` asserts the asynchronous clear of the pulser flops (two per
+element) and the ``tx_active`` flop directly, so every element is clamped
+and ``tx_active`` falls at once, without a clock edge and with the clock
+stopped. The input also sets a catch flop asynchronously, and a two-flop
+synchronizer takes the synchronized level (``STATUS.fault``) from that flop.
+A pulse of any width is therefore caught, including one that ends before the
+next rising edge of ``clk``. The catch flop is cleared synchronously at a
+rising edge at which ``hv_fault`` is low and the synchronized level is
+already high.
 
 In the rules below, e_n is the n-th rising edge of ``clk`` after ``hv_fault``
 rises, and f is the first rising edge at which ``hv_fault`` is low again
@@ -947,25 +952,33 @@ rises, and f is the first rising edge at which ``hv_fault`` is low again
 
 * When the level is low as ``hv_fault`` rises and no earlier pulse is
   still waiting to raise it, the level rises at e_2 and falls at the later
-  of f + 2 and e_5, where f + 2 is the second rising edge after f. It is therefore high for at least 3 cycles, and for exactly 3
-  cycles when ``hv_fault`` is low at e_3.
-* A pulse that rises while the level is already high keeps it high from e_2,
-  and the level then falls no earlier than f + 2. When such a pulse rises in
-  the last cycle of a level, the level falls at its e_1 and is high again
-  from its e_2.
+  of f + 2 and e_5, where f + 2 is the second rising edge after f. It is
+  therefore high for at least 3 cycles, and for exactly 3 cycles when
+  ``hv_fault`` is low at e_3.
+* A pulse that rises while the level is already high keeps it high, and
+  the level falls at f + 2. When such a pulse rises in the last cycle of a
+  level, the level falls at its e_1 and is high again from its e_2. It then
+  falls at the later of f + 2 and e_5 if ``hv_fault`` is still high at e_1,
+  and at e_3 if the pulse ends before e_1. That level of one cycle is the
+  only one shorter than 3 cycles.
 * A pulse that rises while the level is low, after the e_1 of an earlier
   pulse and before the level rises for that pulse, raises the level at its
   own e_1, and the level falls at the later of f + 2 and e_4.
 * While the synchronized level is high, the ``hv_fault`` flag is set in
   every cycle, so a write of 1 to clear it has no lasting effect.
-* An armed, active or stopping instance halts in the first cycle of the
-  synchronized level, so ``halt_out`` rises at e_3.
+* An instance halts in the first cycle of the synchronized level in which
+  it is armed, active or stopping. When that is the level's first cycle,
+  ``halt_out`` rises at e_3.
 * A write of 1 to ``CTRL.run`` fails while the level is high.
 * The clear is asserted from the moment ``hv_fault`` rises. It is released
   synchronously at the second rising edge after the synchronized level
   falls, provided that no further pulse has risen by then, which is the
-  later of f + 4 and e_7 after a pulse of the first rule. By then the
-  instance has halted, so the pulser flops load the clamp code.
+  later of f + 4 and e_7 after a lone pulse of the first rule. A pulse
+  that rises in the last cycle of a level counts as a further pulse, so
+  the clear is held until the level that it raises has fallen. By then an
+  instance that was running as the level rose has halted, and one armed
+  later has not yet started an event, so the pulser flops load the clamp
+  code.
 
 A pulse that ends while the block is in reset, after edge a + 1 and before
 edge r + 1, leaves no trace. ``hv_fault`` that is still high at edge r + 1
@@ -1045,3 +1058,10 @@ Requests that meet
    * - ``halt_in`` and a write of 1 to ``CTRL.run`` in one cycle
      - The write succeeds and arms the instance, which does not act on
        ``halt_in`` while armed.
+   * - A write of 1 to ``CTRL.run`` and the rise of the synchronized
+       ``hv_fault`` level
+     - The write is judged on the level in w. When the level's first cycle
+       is w + 1, the write succeeds and the instance is armed in w + 2. It
+       halts there if the level is still high, and ``halt_out`` is high
+       from w + 3. After a level of one cycle (see `High-voltage fault`_) the
+       run goes ahead.
