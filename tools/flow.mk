@@ -49,8 +49,9 @@ synth_hier = $(2)/$(1)_hier.v
 PNR_EXE := $(shell command -v laypnr)
 PNR_FLOW_VARS = OPENROAD_EXE=$(PNR_EXE) RUN_RECORD=1
 
-# Equivalence of a mutated unit with the product RTL: $(call equiv_mutant,TOP,GOLDEN_LIST,MUTANT_LIST,OUTDIR,BUDGET_S)
-equiv_mutant = tools/mutant_equiv.sh $(1) $(2) $(3) $(4) $(5)
+# Equivalence of a mutated unit with the product RTL: $(call equiv_mutant,TOP,GOLDEN_LIST,MUTANT_LIST,OUTDIR,BUDGET_S[,BOXES])
+# BOXES names modules that both sides keep as boxes, compared at their pins.
+equiv_mutant = tools/mutant_equiv.sh $(1) $(2) $(3) $(4) $(5) "$(strip $(6))"
 
 # Equivalence of two netlists, register by register: $(call equiv_netlists,TOP,GOLDEN,NETLIST,OUTDIR[,MACROS])
 # MACROS names the fakeram Liberty files to read, the slice's two by default.

@@ -3,13 +3,22 @@
 
 set -u
 
-# Top, source lists of one file a line, output folder, budget in seconds
+# Top, source lists of one file a line, output folder, budget in seconds,
+# and optionally the modules that stay boxes
 top=$1
 golden_list=$(realpath "$2")
 mutant_list=$(realpath "$3")
 out=$4
 budget=$5
 threads=${EQUIV_THREADS:-2}
+
+# Modules named in $6 stay boxes on both sides and are compared at their pins,
+# each set of parameters as a box of its own
+box_args=()
+for box in ${6:-}; do
+  box_args+=(--blackbox "$box")
+done
+[ ${#box_args[@]} -gt 0 ] && box_args+=(--boxes-by-parameters)
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 libs=()
@@ -32,14 +41,14 @@ out=$(realpath "$out")
 # Synthesize the mutant with every register in its own polarity
 echo "equivalence: synthesizing the mutant of $top"
 gatesyn --top "$top" $lib_flags --same-polarity --provable --threads "$threads" \
-  --stages "$out/in/stages" -o "$out/in/net.v" $(cat "$mutant_list") > "$out/synth.log" 2>&1 || {
+  "${box_args[@]+"${box_args[@]}"}" --stages "$out/in/stages" -o "$out/in/net.v" $(cat "$mutant_list") > "$out/synth.log" 2>&1 || {
   tail -n 20 "$out/synth.log"
   result "error (synthesis of the mutant failed)"
   exit 3
 }
 
 echo "equivalence: writing the reference of $top"
-gatesyn ref --top "$top" $lib_flags -o "$out/in/ref.v" --findings "$out/in/ref.found" \
+gatesyn ref --top "$top" $lib_flags "${box_args[@]+"${box_args[@]}"}" -o "$out/in/ref.v" --findings "$out/in/ref.found" \
   $(cat "$golden_list") > "$out/ref.log" 2>&1 || {
   tail -n 20 "$out/ref.log"
   result "error (reference not written)"
