@@ -267,9 +267,10 @@ mutants-draw:
 MUTANT_TIMEOUT := 1800
 
 mutants:
-	@python3 dv/mutants/run.py --all --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	@python3 dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
 
-# The baseline of each unit comes from the logs of the last make test
+# Every row again, with the baseline of each target taken from the logs of
+# the last make test where it ran there
 mutants-ci:
 	@python3 dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --baseline-logs $(BUILD)/logs
 
@@ -280,7 +281,7 @@ mutants-tx-draw:
 	@python3 dv/mutants/draw.py --block tx
 
 mutants-tx:
-	@$(TX_MUTANT_RUN) --all
+	@$(TX_MUTANT_RUN)
 
 mutants-tx-ci:
 	@$(TX_MUTANT_RUN) --baseline-logs $(BUILD)/logs
@@ -292,7 +293,7 @@ mutants-cf-draw:
 	@python3 dv/mutants/draw.py --block cf
 
 mutants-cf:
-	@$(CF_MUTANT_RUN) --all
+	@$(CF_MUTANT_RUN)
 
 mutants-cf-ci:
 	@$(CF_MUTANT_RUN) --baseline-logs $(BUILD)/logs

@@ -18,11 +18,13 @@ half in control logic and half in the datapath, and picks each fault from the
 fixed list in ``dv/mutants/operators.txt``. Mutants are applied only to a copy
 of the tree under ``build/mutants/``, never to the product RTL.
 
-Run ``make mutants`` for every row or ``make mutants-ci`` for the rows whose
-test target is listed in ``dv/mutants/ci_targets.txt``. Both run as many
-mutants at once as the machine has cores (``--jobs`` of
-``dv/mutants/run.py`` sets another count), print one line per mutant with
-its id first, and end with ``N passed, N failed``. A result of ``killed``
+``make mutants`` and ``make mutants-ci`` run every row. The first runs each
+test target once on the unmutated tree before its mutants, and the second
+takes that baseline from the logs of the last ``make test`` where the target
+ran there. Both run as many mutants at once as the machine has cores
+(``--jobs`` of ``dv/mutants/run.py`` sets another count), print one line per
+mutant with its id first, then the count of each result, and end with
+``N passed, N failed``. A result of ``killed``
 means that the named test target failed on the mutant. ``survived`` means
 that it passed. A build error or a wall-clock time-out is never counted as
 a kill, and is reported as ``error`` with its reason. Later draws only add
@@ -47,9 +49,9 @@ wrapper's storage is a macro in the product build. Mutants are applied only
 to a copy of the tree under the build folder, never to the product RTL.
 
 The test of a row is the unit test of its file, and ``test-tx-smoke`` for the
-top level. Run ``make mutants-tx`` for every row or ``make mutants-tx-ci``
-for the rows whose test target is listed in ``dv/tx/mutants/ci_targets.txt``.
-Both print one line per mutant with its id first, and end with
+top level. ``make mutants-tx`` and ``make mutants-tx-ci`` run every row,
+the second with the baselines of the last ``make test``. Both print one line
+per mutant with its id first, then the count of each result, and end with
 ``N passed, N failed``. A result of ``killed`` means that the named test
 target failed on the mutant, and ``survived`` means that it passed. A build
 error or a wall-clock time-out is never counted as a kill, and is reported as
@@ -73,9 +75,9 @@ Mutants are applied only to a copy of the tree under the build folder, never
 to the product RTL.
 
 The test of a row is the unit test of its file, and ``test-cf-smoke`` for the
-top level. Run ``make mutants-cf`` for every row or ``make mutants-cf-ci``
-for the rows whose test target is listed in ``dv/cf/mutants/ci_targets.txt``.
-Both print one line per mutant with its id first, and end with
+top level. ``make mutants-cf`` and ``make mutants-cf-ci`` run every row,
+the second with the baselines of the last ``make test``. Both print one line
+per mutant with its id first, then the count of each result, and end with
 ``N passed, N failed``. A result of ``killed`` means that the named test
 target failed on the mutant, and ``survived`` means that it passed. A build
 error or a wall-clock time-out is never counted as a kill, and is reported as
@@ -92,7 +94,6 @@ BLOCKS = {
     "slice": {
         "table": TABLE,
         "header": HEADER,
-        "ci_targets": ROOT / "dv/mutants/ci_targets.txt",
         "waivers": ROOT / "dv/mutants/waivers.txt",
         "build": ROOT / "build/mutants",
         "seed": "kdb-mutants",
@@ -106,7 +107,6 @@ BLOCKS = {
     "tx": {
         "table": ROOT / "dv/tx/mutants/table.rst",
         "header": TX_HEADER,
-        "ci_targets": ROOT / "dv/tx/mutants/ci_targets.txt",
         "waivers": ROOT / "dv/tx/mutants/waivers.txt",
         "build": ROOT / "build/tx_mutants",
         "seed": "kdb-tx-mutants",
@@ -131,7 +131,6 @@ BLOCKS = {
     "cf": {
         "table": ROOT / "dv/cf/mutants/table.rst",
         "header": CF_HEADER,
-        "ci_targets": ROOT / "dv/cf/mutants/ci_targets.txt",
         "waivers": ROOT / "dv/cf/mutants/waivers.txt",
         "build": ROOT / "build/cf_mutants",
         "seed": "kdb-cf-mutants",

@@ -14,7 +14,6 @@ from pathlib import Path
 from mutants import BLOCKS, ROOT, read_table, write_table
 
 BUILD = BLOCKS["slice"]["build"]
-CI_TARGETS = BLOCKS["slice"]["ci_targets"]
 WAIVERS = BLOCKS["slice"]["waivers"]
 PACKAGES = BLOCKS["slice"]["packages"]
 SEARCH = BLOCKS["slice"]["search"]
@@ -118,6 +117,10 @@ def mutate(row, timeout):
         if len(matches) != 1:
             return "error", "line gone, so the row leaves the table"
         number = matches[0]
+
+        # Record a line that moved with its text unchanged
+        print(f"{row['Id']}: line {row['Line']} moved to {number}", flush=True)
+        row["Line"] = number
     line = lines[number - 1]
     indent = line[: len(line) - len(line.lstrip())]
     lines[number - 1] = indent + row["New text"] + "\n"
@@ -162,7 +165,6 @@ def core_count():
 
 def main():
     parser = argparse.ArgumentParser(description="Run mutants on copies of the tree")
-    parser.add_argument("--all", action="store_true", help="every row, not only the CI targets")
     parser.add_argument("--jobs", type=int, default=core_count(), help="mutants run at once (cores by default)")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds for one run")
     parser.add_argument("--baseline-logs", help="folder of this run's test logs, read in place of baseline runs")
@@ -172,26 +174,34 @@ def main():
     args = parser.parse_args()
 
     # Take the block's table, lists and build folder
-    global BUILD, CI_TARGETS, WAIVERS, PACKAGES, SEARCH
+    global BUILD, WAIVERS, PACKAGES, SEARCH
     block = BLOCKS[args.block]
     BUILD = Path(args.build).resolve() if args.build else block["build"]
-    CI_TARGETS, WAIVERS = block["ci_targets"], block["waivers"]
+    WAIVERS = block["waivers"]
     PACKAGES, SEARCH = block["packages"], block["search"]
     table = read_table(block["table"])
     if not table:
         print("no mutants drawn yet")
         print("0 passed, 1 failed")
         return 1
-    ci_targets = listed(CI_TARGETS)
     waivers = listed(WAIVERS)
-    chosen = [row for row in table if (args.all or row["Test"] in ci_targets) and (not args.ids or row["Id"] in args.ids)]
+    chosen = [row for row in table if not args.ids or row["Id"] in args.ids]
+    unknown = sorted(set(args.ids) - {row["Id"] for row in table})
+    if unknown:
+        print(f"no such rows: {' '.join(unknown)}")
+        print("0 passed, 1 failed")
+        return 1
     print(f"{len(chosen)} of {len(table)} mutants chosen, {args.jobs} at once", flush=True)
     started = time.monotonic()
 
-    # Refuse a waiver list over its limit
+    # Refuse a waiver list over its limit or naming a row that is not in the table
     passed = failed = 0
     if len(waivers) > MAX_WAIVERS:
         print(f"waivers: {len(waivers)} listed, at most {MAX_WAIVERS} allowed")
+        failed += 1
+    strays = sorted(set(waivers) - {row["Id"] for row in table})
+    if strays:
+        print(f"waivers: {' '.join(strays)} not in the table")
         failed += 1
 
     # Check that each target passes on the unmutated tree
@@ -223,9 +233,11 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(one, chosen))
 
-    # One line a mutant, its id first, then the tally
+    # One line a mutant, its id first, then the counts and the tally
     print("results:")
+    counts = {word: 0 for word in ("killed", "equivalent", "waived", "survived", "error")}
     for row, word, reason, seconds in results:
+        counts[word] += 1
         row["Result"] = word if word != "error" else f"error: {reason}"
         where = f"{row['Test']}, {row['File']}:{row['Line']} {row['Operator']}, {seconds:.0f} s"
         print(f"{row['Id']} {word} ({where})" + (f": {reason}" if reason else ""))
@@ -234,6 +246,7 @@ def main():
         else:
             failed += 1
     write_table(table, block["table"], block["header"])
+    print(f"mutants: {len(results)} of {len(table)} rows run: " + ", ".join(f"{count} {word}" for word, count in counts.items()))
     print(f"mutants: {time.monotonic() - started:.0f} s wall clock")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
