@@ -4,7 +4,8 @@
 set -u
 
 # Top, source lists of one file a line, output folder, budget in seconds,
-# and optionally the modules that stay boxes
+# optionally the modules that stay boxes, and "plain" for a unit whose clocks
+# and clears must come straight from its ports
 top=$1
 golden_list=$(realpath "$2")
 mutant_list=$(realpath "$3")
@@ -19,6 +20,7 @@ for box in ${6:-}; do
   box_args+=(--blackbox "$box")
 done
 [ ${#box_args[@]} -gt 0 ] && box_args+=(--boxes-by-parameters)
+controls=${7:-}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 libs=()
@@ -75,6 +77,14 @@ fi
   echo "reset: {rst_n: 0}"
   echo "reset_cycles: 4"
   echo "hints: ['in/stages']"
+  if [ "$controls" = plain ]; then
+    # A register that no reset sets has no partner before its first load, and
+    # the control rule then leaves every proof undecided. The checker proves
+    # instead that the mutant's clocks pass only buffers and clock gates and
+    # its clears come from one input, so no register of its own can pulse them.
+    echo "control_rule: off"
+    echo "controls: plain"
+  fi
   echo "budget_wall_s: $budget"
   echo "threads: $threads"
   echo "report_json: 'report.json'"
