@@ -49,10 +49,10 @@ synth_hier = $(2)/$(1)_hier.v
 PNR_EXE := $(shell command -v laypnr)
 PNR_FLOW_VARS = OPENROAD_EXE=$(PNR_EXE) RUN_RECORD=1
 
-# Equivalence of a mutated unit with the product RTL: $(call equiv_mutant,TOP,GOLDEN_LIST,MUTANT_LIST,OUTDIR,BUDGET_S[,BOXES[,plain]])
+# Equivalence of a mutated unit with the product RTL: $(call equiv_mutant,TOP,GOLDEN_LIST,MUTANT_LIST,OUTDIR,BUDGET_S[,BOXES[,port_controls]])
 # BOXES names modules that both sides keep as boxes, compared at their pins.
-# plain proves the mutant's clocks and clears plain in place of the control
-# rule, for a unit that must take both from its ports alone.
+# port_controls proves that the mutant's clocks pass only buffers and clock
+# gates and its clears come from one input, in place of the control rule.
 equiv_mutant = tools/mutant_equiv.sh $(1) $(2) $(3) $(4) $(5) "$(strip $(6))" "$(strip $(7))"
 
 # Equivalence of two netlists, register by register: $(call equiv_netlists,TOP,GOLDEN,NETLIST,OUTDIR[,MACROS])

@@ -4,8 +4,9 @@
 set -u
 
 # Top, source lists of one file a line, output folder, budget in seconds,
-# optionally the modules that stay boxes, and "plain" for a unit whose clocks
-# and clears must come straight from its ports
+# optionally the modules that stay boxes, and "port_controls" for a unit
+# whose clocks may pass only buffers and clock gates and whose clears must
+# come from one input
 top=$1
 golden_list=$(realpath "$2")
 mutant_list=$(realpath "$3")
@@ -77,7 +78,7 @@ fi
   echo "reset: {rst_n: 0}"
   echo "reset_cycles: 4"
   echo "hints: ['in/stages']"
-  if [ "$controls" = plain ]; then
+  if [ "$controls" = port_controls ]; then
     # A register that no reset sets has no partner before its first load, and
     # the control rule then leaves every proof undecided. The checker proves
     # instead that the mutant's clocks pass only buffers and clock gates and
