@@ -20,8 +20,8 @@ of the tree under ``build/mutants/``, never to the product RTL.
 
 ``make mutants`` and ``make mutants-ci`` run every row. The first runs each
 test target once on the unmutated tree before its mutants, and the second
-takes that baseline from the logs of the last ``make test`` where the target
-ran there. Both run as many mutants at once as the machine has cores
+reads that baseline from the logs of the last ``make test`` and runs it only
+for a target that ``make test`` does not run. Both run as many mutants at once as the machine has cores
 (``--jobs`` of ``dv/mutants/run.py`` sets another count), print one line per
 mutant with its id first, then the count of each result, and end with
 ``N passed, N failed``. A result of ``killed``
@@ -49,8 +49,9 @@ wrapper's storage is a macro in the product build. Mutants are applied only
 to a copy of the tree under the build folder, never to the product RTL.
 
 The test of a row is the unit test of its file, and ``test-tx-smoke`` for the
-top level. ``make mutants-tx`` and ``make mutants-tx-ci`` run every row,
-the second with the baselines of the last ``make test``. Both print one line
+top level. ``make mutants-tx`` and ``make mutants-tx-ci`` run every row.
+The second reads the baselines from the logs of the last ``make test`` and
+runs only those that ``make test`` does not run. Both print one line
 per mutant with its id first, then the count of each result, and end with
 ``N passed, N failed``. A result of ``killed`` means that the named test
 target failed on the mutant, and ``survived`` means that it passed. A build
@@ -75,8 +76,9 @@ Mutants are applied only to a copy of the tree under the build folder, never
 to the product RTL.
 
 The test of a row is the unit test of its file, and ``test-cf-smoke`` for the
-top level. ``make mutants-cf`` and ``make mutants-cf-ci`` run every row,
-the second with the baselines of the last ``make test``. Both print one line
+top level. ``make mutants-cf`` and ``make mutants-cf-ci`` run every row.
+The second reads the baselines from the logs of the last ``make test`` and
+runs only those that ``make test`` does not run. Both print one line
 per mutant with its id first, then the count of each result, and end with
 ``N passed, N failed``. A result of ``killed`` means that the named test
 target failed on the mutant, and ``survived`` means that it passed. A build

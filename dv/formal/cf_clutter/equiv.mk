@@ -10,9 +10,9 @@ CF_CLUTTER_EQ_RTL := cf/kdb_cf_pkg.sv cf/kdb_cf_clutter_reader.sv cf/kdb_cf_clut
 # the reader and the control logic
 CF_CLUTTER_EQ_BOXES := kdb_cf_clutter_lane
 
-# Require clocks and clears straight from the ports, because a dropped reset
-# leaves a register without a partner until its first load
-CF_CLUTTER_EQ_CONTROLS := plain
+# Prove the clocks and clears plain in place of the pulse rule, because a
+# dropped reset leaves a register without a counterpart until its first load
+CF_CLUTTER_EQ_CONTROLS := port_controls
 
 .PHONY: equiv-cf_clutter
 
